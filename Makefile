@@ -1,0 +1,58 @@
+# Build, lint and test entry points of the sfu block
+
+include tools/tools.mk
+
+RTL_F := rtl/sfu.f
+BUILD := build
+JOBS ?= $(shell nproc)
+
+# shipped build and the swept builds that lint and elaboration cover
+BUILDS := default n256 n512
+PARAMS_default :=
+PARAMS_n256 := FFT_N=256 CTRL_COUNT=1 ACC_WIDTH=16
+PARAMS_n512 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
+
+CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab'
+
+.PHONY: all check lint lint-verilator lint-slang test test-unit test-top elab synth clean
+
+all: lint elab test
+
+lint: lint-verilator lint-slang
+
+define verilator_one
+	verilator --lint-only -Wall --top-module sfu_top -f $(RTL_F) rtl/lint/waivers.vlt $(addprefix -G,$(PARAMS_$(1)))
+
+endef
+
+define slang_one
+	slang --quiet --top sfu_top -f $(RTL_F) $(addprefix -G,$(PARAMS_$(1)))
+
+endef
+
+lint-verilator:
+	$(foreach b,$(BUILDS),$(call verilator_one,$(b)))
+
+lint-slang:
+	$(foreach b,$(BUILDS),$(call slang_one,$(b)))
+
+check:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) $(CHECK_STEPS)
+
+test:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS)
+
+test-unit:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit
+
+test-top:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group top
+
+elab:
+	$(ELAB) $(RTL_F) sfu_top
+
+synth:
+	$(SYNTH) $(BUILD)/synth
+
+clean:
+	rm -rf $(BUILD)
