@@ -1,0 +1,226 @@
+Outside-device models
+=====================
+
+The testbench sees the block's surroundings through a set of C models,
+called through DPI-C from the package ``sfu_models_pkg``
+(``dv/models``). They stand for the remote controller, the radio channel
+between it and the anchor, the anchor's ADC, and the DAC-side pulse
+shaper. Every model works on one time base, so a test can compare the
+block's timestamps with the true times of the simulated physics.
+
+Time base
+---------
+
+Time in the models is the anchor's own continuous clock, called phys,
+counted in 1/64-sample units (15.625 ps) as a 64-bit integer that never
+wraps. One clock cycle is 128 units, and the two samples of a cycle are
+at phys ``t`` and ``t + 64``. The anchor's 40-bit system time is phys plus
+an offset set by the host, modulo 2^40. The testbench keeps that offset
+and converts between the two.
+
+The remote device has its own clock. At phys ``t`` it reads
+
+   remote(t) = remote_offset + (1 + ppm·10^-6)·t   (modulo 2^40)
+
+in the same units, so a positive ppm means a fast remote clock. Remote
+timestamps are rounded to the nearest unit.
+
+Remote device and geometry
+--------------------------
+
+The anchor is fixed and the remote moves radially. Its line-of-sight
+distance is ``distance_m + velocity_mps·t`` (with ``t`` in seconds of
+phys time), so a positive velocity moves it away. The speed of light is
+taken as 299,792,458 m/s.
+
+A frame sent by the anchor flies the distance the remote has when the
+frame reaches it. ``sfu_model_remote_rx`` takes the phys time at which
+the anchor's marker (RMARKER, the first chip of the marker symbol) was at
+the DAC port, adds the anchor's TX antenna delay and that flight time,
+and returns the remote clock at reception. The remote's own antenna
+delays are zero, so its timestamps refer to its antenna.
+
+A frame sent by the remote flies the distance the remote has when it
+leaves. ``sfu_model_remote_tx`` takes the remote time of the marker
+launch, chooses the first phys time after the current one at which the
+remote clock reads that value, and schedules the frame. The current phys
+time is the latest of the last ADC sample requested and the last remote
+reception, because a reply never precedes the frame it answers. A launch
+time that lies more than one second ahead is most likely a late request,
+and the model prints a warning.
+
+The frame has ``P`` preamble symbols of the loaded code and one marker
+symbol carrying the negated code, with chip ``k`` at remote sample
+``4k``. A symbol of an ``N``-point build is ``N/4`` chips (``N``
+samples). Nothing follows the marker symbol, because payload
+demodulation is outside the block. The anchor's own transmissions
+do not appear in its ADC stream. Up to eight frames can be in flight
+at once, and their signals add.
+
+``sfu_model_arrival_phys`` returns the true phys time at which the last
+scheduled frame's marker reached the ADC port on the line-of-sight path,
+including the RX antenna delay. It is a real number, so a test can check
+a timestamp to a fraction of a unit. With an RX antenna delay ``d_rx``
+the block's ideal RX timestamp is this time minus ``d_rx``, converted to
+system time.
+
+For example, with ``ppm = 20``, ``distance_m = 7.25`` and exact model
+timestamps, the double-sided two-way ranging formula returns the flight
+time of 1,547.7 units to within 0.2 unit, while single-sided ranging is
+off by 3,000 units for a reply delay of 3·10^8 units.
+
+Channel
+-------
+
+Each chip is sent as a Gaussian pulse with σ = 0.5367 ns (1.26 ns wide
+at half amplitude, 900 MHz wide at -10 dB). Pulses are read from a table
+at 1/8-unit steps with linear interpolation and are cut off at ±3 ns. The
+pulse has some energy beyond ±500 MHz, so the sampled CIR shows a small
+aliasing ripple against the sub-sample phase. A detector whose
+interpolator assumes a band-limited pulse sees this as a bias of a small
+fraction of a sample.
+
+The channel has a line-of-sight path and up to 15 reflections, each with
+an extra delay, a gain and a phase. The paths move with the line of sight
+and keep their extra delays. The strongest path's pulse peaks at the ADC
+amplitude setting, and the others scale with their gains in dB relative
+to it. The paths, the code and the amplitude are captured when a frame is
+scheduled, so later changes affect only later frames.
+
+The remote's carrier runs at 6.5 GHz·(1 + ppm·10^-6) and the anchor's at
+6.5 GHz. Each frame starts at a random carrier phase, and its baseband
+rotates at 2π·6.5 GHz·((1 + ppm·10^-6)/(1 + v/c) - 1), which includes the
+Doppler shift. At 20 ppm this is 0.836 rad per 1,024-sample symbol.
+
+Noise and ADC
+-------------
+
+White complex Gaussian noise is added to every sample, with or without a
+frame. Its power follows the per-sample SNR, defined as the mean power of
+a frame's noiseless samples over the complex noise power per sample. We
+compute the mean power of the last scheduled frame at its own sub-sample
+phase, so every frame shows the set SNR within the measurement's
+statistics, and the noise level changes by up to 12 % from frame to frame.
+Before the first frame the noise uses the power averaged over all
+sub-sample phases. An SNR of 150 dB or more turns the noise off.
+
+The ADC adds its DC offsets (in LSB) to I and Q, rounds to the nearest
+integer and clips to -128..127, counting every clipped code. Rounding adds 1/6 LSB² of noise per
+complex sample on top of the set level, which lowers the measured SNR by
+0.3 dB at 20 dB SNR and an amplitude of 30 LSB.
+
+The noise comes from a xoshiro256** generator and the Box-Muller
+transform, seeded by ``sfu_model_init``. The same seed and the same calls
+give the same sample stream.
+
+Pulse shaper check
+------------------
+
+The testbench reports every DAC pulse to ``sfu_shaper_pulse`` with the
+phys time of its cycle, the lane, the sign and the fine-delay code. The
+pulse's time is ``t + 64·lane + fine``. ``sfu_shaper_check_frame`` compares
+the pulses recorded since the last check with a frame whose chip 0 is at
+``first_chip_phys``, then clears the record. A matching frame has one
+pulse on every nonzero chip at ``first_chip_phys + 256·k``, with the sign
+of code chip ``k mod N/4``, negated in the marker symbol, no other
+pulse, and one lane and fine-delay code throughout. The check prints the
+first mismatch and returns its code.
+
+====  ==============================================================
+Code  Meaning
+====  ==============================================================
+0     The pulses match the frame.
+1     A pulse is off the frame's chip grid or outside the frame.
+2     A pulse sits on a zero chip.
+3     A pulse has the wrong sign.
+4     A nonzero chip has no pulse.
+5     A chip has two pulses.
+6     The lane or fine-delay code changed within the frame.
+7     The preamble length is negative or the record cannot be held.
+====  ==============================================================
+
+Functions
+---------
+
+The testbench calls these functions. Times are phys units unless stated.
+
+=================================  =====================================================
+Function                           Arguments and effect
+=================================  =====================================================
+``sfu_model_init``                 ``seed, fft_n``. Clears all state and frames, sets
+                                   ``N`` and the noise seed, and restores the defaults
+                                   below.
+``sfu_model_set_chip``             ``k, chip``. Sets code chip ``k`` (below ``N/4``) to
+                                   -1, 0 or +1.
+``sfu_model_set_link``             ``snr_db, distance_m, velocity_mps, ppm,
+                                   remote_offset``. Sets the per-sample SNR, the
+                                   distance at phys 0, the radial velocity, the remote
+                                   clock offset and the remote clock at phys 0.
+``sfu_model_clear_paths``          Leaves one line-of-sight path of 0 dB and phase 0.
+``sfu_model_set_los``              ``gain_db, phase_rad``. Sets the line-of-sight path.
+``sfu_model_add_path``             ``extra_delay_ns, gain_db, phase_rad``. Adds a
+                                   reflection after the line of sight.
+``sfu_model_set_adc``              ``dc_i, dc_q, amplitude``. Sets the DC offsets and
+                                   the strongest path's pulse peak, in LSB.
+``sfu_model_set_anchor_delays``    ``rx_units, tx_units``. Sets the antenna-to-ADC and
+                                   DAC-to-antenna delays.
+``sfu_model_remote_rx``            ``marker_dac_phys``. Returns the remote's reception
+                                   timestamp of an anchor frame, modulo 2^40.
+``sfu_model_remote_tx``            ``marker_remote, preamble_symbols``. Schedules a
+                                   remote frame whose marker leaves at that remote time.
+``sfu_model_arrival_phys``         Marker arrival of the last remote frame at the ADC
+                                   port, line of sight.
+``sfu_model_frame_start_phys``     Chip 0 arrival of the last remote frame.
+``sfu_model_frame_end_phys``       Arrival time one chip after its last chip.
+``sfu_model_remote_time``          ``t_phys``. Remote clock at that time, modulo 2^40.
+``sfu_model_adc_pair``             ``t_phys``, then outputs ``i0, q0, i1, q1``. ADC
+                                   codes of the samples at ``t`` and ``t + 64``.
+``sfu_shaper_pulse``               ``t_phys_cycle, lane, neg, fine``. Records one DAC
+                                   pulse.
+``sfu_shaper_check_frame``         ``first_chip_phys, preamble_symbols``. Checks and
+                                   clears the record.
+``sfu_shaper_pulse_count``         Pulses recorded since the last check.
+``sfu_model_distance_m``           ``t_phys`` (real). True distance at that time.
+``sfu_model_flight_units``         ``t_phys`` (real). True one-way flight time then.
+``sfu_model_signal_power``         Mean sample power of the last frame, in LSB².
+``sfu_model_noise_power``          Complex noise power per sample, in LSB².
+``sfu_model_clip_count``           I and Q codes clipped since ``sfu_model_init``.
+``sfu_model_signal``               ``t_phys`` (real), then outputs ``re, im``. Noiseless
+                                   baseband before the ADC.
+=================================  =====================================================
+
+``sfu_model_init`` restores these defaults.
+
+=================  ===========================
+Setting            Default
+=================  ===========================
+SNR                150 dB (no noise)
+distance           3 m
+velocity           0 m/s
+clock offset       0 ppm, remote offset 0
+paths              line of sight, 0 dB, phase 0
+ADC                DC 0 and 0, amplitude 40 LSB
+antenna delays     0 and 0
+code               all chips 0
+=================  ===========================
+
+Self-test
+---------
+
+``make -C dv/models/test`` builds and runs a C program that checks the
+models against physical facts and prints PASS or FAIL. A clean pulse
+peaks within one unit of the reported arrival at eight sub-sample
+phases, and its launch matches the remote clock. The measured SNR is
+within 0.5 dB of the setting at 0, 10 and 20 dB with three paths. The
+carrier turns by the expected angle per symbol at +20, -20 and +7 ppm.
+Double-sided ranging on exact timestamps gives the flight time within
+half a unit at ±20 ppm, across a remote clock wrap. Reflections appear
+at their delay, gain and phase, and a moving remote's flight time grows
+with its distance. The shaper check accepts a correct frame and rejects
+a one-sample shift, a wrong fine delay, a wrong marker sign, a missing
+marker symbol and a stray pulse. The program also times the ADC call,
+which takes about 0.4 µs per cycle with one frame and two paths.
+
+The testbench ``dv/models/test/sfu_models_tb.sv`` (file list
+``sfu_models_tb.f``) calls the models through the package and repeats
+the arrival, ranging and shaper checks in the simulator.

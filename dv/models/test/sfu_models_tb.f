@@ -1,0 +1,3 @@
++incdir+dv/models
+dv/models/sfu_models_pkg.sv
+dv/models/test/sfu_models_tb.sv
