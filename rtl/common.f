@@ -1,0 +1,3 @@
+rtl/common/sfu_reset_sync.v
+rtl/common/sfu_ram_1r1w.v
+rtl/common/sfu_ram_sp.v

@@ -1,0 +1,1 @@
+rtl/fe/sfu_fe_checker.sv

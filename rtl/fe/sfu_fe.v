@@ -1,0 +1,334 @@
+// Sample front end and system timebase.
+// We register the ADC pair, subtract a leaky-integrator DC estimate per
+// component, apply the host gain with rounding and saturation, and hand the
+// pair to the derotator, which removes the carrier offset. The system time
+// counts in 1/64-sample units, and we carry each pair's port time down the
+// pipeline so that fe_time stays exact across a timebase load.
+
+// FFT_N is taken only so that every unit has the same size parameter.
+// verilator lint_off UNUSEDPARAM
+module sfu_fe #(
+    parameter FFT_N = 1024
+) (
+    // verilator lint_on UNUSEDPARAM
+    input wire clk,
+    input wire rst_n,
+
+    // ADC
+    input wire adc_valid,
+    input wire [7:0] adc_i0,
+    input wire [7:0] adc_q0,
+    input wire [7:0] adc_i1,
+    input wire [7:0] adc_q1,
+
+    // configuration
+    input wire [3:0] cfg_dc_shift,
+    input wire [7:0] cfg_gain,
+
+    // acquisition control
+    input wire acq_dc_freeze,
+    input wire acq_nco_clear,
+    input wire acq_nco_add,
+    input wire [27:0] acq_nco_step,
+
+    // timebase load
+    input wire host_tb_load,
+    input wire [32:0] host_tb_load_value,
+
+    // samples to acquisition
+    output wire fe_valid,
+    output wire [9:0] fe_i0,
+    output wire [9:0] fe_q0,
+    output wire [9:0] fe_i1,
+    output wire [9:0] fe_q1,
+    output wire [39:0] fe_time,
+    output wire [27:0] fe_nco_word,
+    output wire [39:0] sys_time
+);
+
+  // The shared constants serve every unit, so most are unused here.
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_fe.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam TIME_LOW_W = 16;
+  localparam TIME_HIGH_W = TIME_CYCLE_W - TIME_LOW_W;
+  localparam [DC_SHIFT_W-1:0] DC_BYPASS = {DC_SHIFT_W{1'b0}};
+  localparam [FE_GAIN_SUM_W-1:0] GAIN_ROUND = 1 << (FE_GAIN_SHIFT - 1);
+  localparam SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
+  localparam SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
+  localparam LATENCY_TAIL = FE_LATENCY - 4;
+  localparam DC_ROUND_SHIFT = FE_DC_FRAC_W - FE_CORR_FRAC_W;
+  localparam GAIN_EXTEND_W = FE_GAIN_SUM_W - FE_GAIN_PROD_W;
+  localparam COMPONENTS = 4;
+
+  // timebase
+  reg [TIME_LOW_W-1:0] fe_time_low;
+  reg [TIME_HIGH_W-1:0] fe_time_high;
+  wire [TIME_CYCLE_W-1:0] fe_time_cycle;
+
+  // capture
+  reg fe_valid_s1;
+  reg [ADC_W-1:0] fe_i0_s1;
+  reg [ADC_W-1:0] fe_q0_s1;
+  reg [ADC_W-1:0] fe_i1_s1;
+  reg [ADC_W-1:0] fe_q1_s1;
+
+  // DC removal
+  reg fe_valid_s2;
+  reg [FE_PAIR_W-1:0] fe_pair_i_s2;
+  reg [FE_PAIR_W-1:0] fe_pair_q_s2;
+  reg [FE_CORR_W-1:0] fe_i0_s2;
+  reg [FE_CORR_W-1:0] fe_q0_s2;
+  reg [FE_CORR_W-1:0] fe_i1_s2;
+  reg [FE_CORR_W-1:0] fe_q1_s2;
+  reg signed [FE_DC_W-1:0] fe_dc_estimate_i;
+  reg signed [FE_DC_W-1:0] fe_dc_estimate_q;
+  reg [FE_CORR_W-1:0] fe_dc_offset_i;
+  reg [FE_CORR_W-1:0] fe_dc_offset_q;
+  reg [DC_SHIFT_W-1:0] fe_dc_shift;
+  wire fe_dc_bypass;
+  wire fe_dc_update;
+  wire signed [FE_DC_W-1:0] fe_dc_mean_i;
+  wire signed [FE_DC_W-1:0] fe_dc_mean_q;
+  wire signed [FE_DC_W-1:0] fe_dc_next_i;
+  wire signed [FE_DC_W-1:0] fe_dc_next_q;
+  wire [FE_CORR_W-1:0] fe_dc_rounded_i;
+  wire [FE_CORR_W-1:0] fe_dc_rounded_q;
+
+  // gain
+  reg fe_valid_s3;
+  reg fe_valid_s4;
+  reg [COMPONENTS*FE_GAIN_PROD_W-1:0] fe_gain_low_s3;
+  reg [COMPONENTS*FE_GAIN_PROD_W-1:0] fe_gain_high_s3;
+  reg [COMPONENTS*SAMPLE_W-1:0] fe_gained_s4;
+  wire [COMPONENTS*FE_CORR_W-1:0] fe_corrected_s2;
+
+  // derotator and output
+  reg [LATENCY_TAIL-1:0] fe_valid_tail;
+  wire [COMPONENTS*SAMPLE_W-1:0] fe_rotated_s7;
+
+  // time of each pair, bits 39:7 only
+  reg [FE_LATENCY*TIME_CYCLE_W-1:0] fe_time_pipe;
+
+  function [SAMPLE_W-1:0] saturate_gain;
+    input [FE_GAIN_SUM_W-1:0] value;
+    reg signed [FE_GAIN_SUM_W-1:0] shifted;
+    begin
+      shifted = $signed(value) >>> FE_GAIN_SHIFT;
+      if (shifted > SAMPLE_MAX) saturate_gain = SAMPLE_MAX[SAMPLE_W-1:0];
+      else if (shifted < SAMPLE_MIN) saturate_gain = SAMPLE_MIN[SAMPLE_W-1:0];
+      else saturate_gain = shifted[SAMPLE_W-1:0];
+    end
+  endfunction
+
+  // system time counter
+  // We split the 33-bit cycle count in two so that no carry chain is
+  // longer than 17 bits.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_time_low  <= {TIME_LOW_W{1'b0}};
+      fe_time_high <= {TIME_HIGH_W{1'b0}};
+    end else if (host_tb_load) begin
+      fe_time_low  <= host_tb_load_value[TIME_LOW_W-1:0];
+      fe_time_high <= host_tb_load_value[TIME_CYCLE_W-1:TIME_LOW_W];
+    end else begin
+      fe_time_low <= fe_time_low + 1'b1;
+      if (&fe_time_low) fe_time_high <= fe_time_high + 1'b1;
+    end
+  end
+
+  assign fe_time_cycle = {fe_time_high, fe_time_low};
+  assign sys_time = {fe_time_cycle, {TIME_CYCLE_LSB{1'b0}}};
+
+  // ADC capture
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_s1 <= 1'b0;
+      fe_i0_s1 <= {ADC_W{1'b0}};
+      fe_q0_s1 <= {ADC_W{1'b0}};
+      fe_i1_s1 <= {ADC_W{1'b0}};
+      fe_q1_s1 <= {ADC_W{1'b0}};
+    end else begin
+      fe_valid_s1 <= adc_valid;
+      fe_i0_s1 <= adc_valid ? adc_i0 : {ADC_W{1'b0}};
+      fe_q0_s1 <= adc_valid ? adc_q0 : {ADC_W{1'b0}};
+      fe_i1_s1 <= adc_valid ? adc_i1 : {ADC_W{1'b0}};
+      fe_q1_s1 <= adc_valid ? adc_q1 : {ADC_W{1'b0}};
+    end
+  end
+
+  // DC time constant
+  // The shift is registered because it steers a barrel shifter inside the
+  // estimate loop, which leaves no room for the input delay.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_dc_shift <= DC_BYPASS;
+    else fe_dc_shift <= cfg_dc_shift;
+  end
+
+  assign fe_dc_bypass = (fe_dc_shift == DC_BYPASS);
+  assign fe_dc_update = fe_valid_s2 && !acq_dc_freeze;
+
+  // DC estimate update
+  // The Q8.20 estimate E moves by 2^-k of the error with every valid pair,
+  // written as E - (E >>> k) + (M >>> k) so that the loop is one three-input
+  // add.
+  assign fe_dc_mean_i = {fe_pair_i_s2, {(FE_DC_FRAC_W - 1) {1'b0}}};
+  assign fe_dc_mean_q = {fe_pair_q_s2, {(FE_DC_FRAC_W - 1) {1'b0}}};
+  assign fe_dc_next_i = fe_dc_estimate_i - (fe_dc_estimate_i >>> fe_dc_shift) +
+      (fe_dc_mean_i >>> fe_dc_shift);
+  assign fe_dc_next_q = fe_dc_estimate_q - (fe_dc_estimate_q >>> fe_dc_shift) +
+      (fe_dc_mean_q >>> fe_dc_shift);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_dc_estimate_i <= {FE_DC_W{1'b0}};
+      fe_dc_estimate_q <= {FE_DC_W{1'b0}};
+    end else if (fe_dc_bypass) begin
+      fe_dc_estimate_i <= {FE_DC_W{1'b0}};
+      fe_dc_estimate_q <= {FE_DC_W{1'b0}};
+    end else if (fe_dc_update) begin
+      fe_dc_estimate_i <= fe_dc_next_i;
+      fe_dc_estimate_q <= fe_dc_next_q;
+    end
+  end
+
+  // offset rounded to Q8.2
+  assign fe_dc_rounded_i = {fe_dc_estimate_i[FE_DC_W-1], fe_dc_estimate_i[FE_DC_W-1:DC_ROUND_SHIFT]} +
+      {{(FE_CORR_W - 1) {1'b0}}, fe_dc_estimate_i[DC_ROUND_SHIFT-1]};
+  assign fe_dc_rounded_q = {fe_dc_estimate_q[FE_DC_W-1], fe_dc_estimate_q[FE_DC_W-1:DC_ROUND_SHIFT]} +
+      {{(FE_CORR_W - 1) {1'b0}}, fe_dc_estimate_q[DC_ROUND_SHIFT-1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_dc_offset_i <= {FE_CORR_W{1'b0}};
+      fe_dc_offset_q <= {FE_CORR_W{1'b0}};
+    end else if (fe_dc_bypass) begin
+      fe_dc_offset_i <= {FE_CORR_W{1'b0}};
+      fe_dc_offset_q <= {FE_CORR_W{1'b0}};
+    end else begin
+      fe_dc_offset_i <= fe_dc_rounded_i;
+      fe_dc_offset_q <= fe_dc_rounded_q;
+    end
+  end
+
+  // DC subtraction
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_s2 <= 1'b0;
+      fe_pair_i_s2 <= {FE_PAIR_W{1'b0}};
+      fe_pair_q_s2 <= {FE_PAIR_W{1'b0}};
+      fe_i0_s2 <= {FE_CORR_W{1'b0}};
+      fe_q0_s2 <= {FE_CORR_W{1'b0}};
+      fe_i1_s2 <= {FE_CORR_W{1'b0}};
+      fe_q1_s2 <= {FE_CORR_W{1'b0}};
+    end else begin
+      fe_valid_s2  <= fe_valid_s1;
+      fe_pair_i_s2 <= {fe_i0_s1[ADC_W-1], fe_i0_s1} + {fe_i1_s1[ADC_W-1], fe_i1_s1};
+      fe_pair_q_s2 <= {fe_q0_s1[ADC_W-1], fe_q0_s1} + {fe_q1_s1[ADC_W-1], fe_q1_s1};
+      if (fe_valid_s1) begin
+        fe_i0_s2 <= {fe_i0_s1[ADC_W-1], fe_i0_s1, {FE_CORR_FRAC_W{1'b0}}} - fe_dc_offset_i;
+        fe_q0_s2 <= {fe_q0_s1[ADC_W-1], fe_q0_s1, {FE_CORR_FRAC_W{1'b0}}} - fe_dc_offset_q;
+        fe_i1_s2 <= {fe_i1_s1[ADC_W-1], fe_i1_s1, {FE_CORR_FRAC_W{1'b0}}} - fe_dc_offset_i;
+        fe_q1_s2 <= {fe_q1_s1[ADC_W-1], fe_q1_s1, {FE_CORR_FRAC_W{1'b0}}} - fe_dc_offset_q;
+      end else begin
+        fe_i0_s2 <= {FE_CORR_W{1'b0}};
+        fe_q0_s2 <= {FE_CORR_W{1'b0}};
+        fe_i1_s2 <= {FE_CORR_W{1'b0}};
+        fe_q1_s2 <= {FE_CORR_W{1'b0}};
+      end
+    end
+  end
+
+  assign fe_corrected_s2 = {fe_q1_s2, fe_i1_s2, fe_q0_s2, fe_i0_s2};
+
+  // gain partial products
+  genvar component;
+  generate
+    for (component = 0; component < COMPONENTS; component = component + 1) begin : g_gain
+      wire signed [FE_CORR_W-1:0] corrected;
+      wire signed [FE_GAIN_PART_W:0] gain_low;
+      wire signed [FE_GAIN_PART_W:0] gain_high;
+      wire signed [FE_GAIN_PROD_W-1:0] product_low;
+      wire signed [FE_GAIN_PROD_W-1:0] product_high;
+      wire [FE_GAIN_PROD_W-1:0] stored_low;
+      wire [FE_GAIN_PROD_W-1:0] stored_high;
+      wire [FE_GAIN_SUM_W-1:0] sum;
+
+      assign corrected = fe_corrected_s2[component*FE_CORR_W+:FE_CORR_W];
+      assign gain_low = {1'b0, cfg_gain[FE_GAIN_PART_W-1:0]};
+      assign gain_high = {1'b0, cfg_gain[GAIN_W-1:FE_GAIN_PART_W]};
+      assign product_low = corrected * gain_low;
+      assign product_high = corrected * gain_high;
+
+      // round half up, then saturate
+      assign stored_low = fe_gain_low_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W];
+      assign stored_high = fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W];
+      assign sum = {stored_high, {FE_GAIN_PART_W{1'b0}}} +
+          {{GAIN_EXTEND_W{stored_low[FE_GAIN_PROD_W-1]}}, stored_low} + GAIN_ROUND;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          fe_gain_low_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= {FE_GAIN_PROD_W{1'b0}};
+          fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= {FE_GAIN_PROD_W{1'b0}};
+          fe_gained_s4[component*SAMPLE_W+:SAMPLE_W] <= {SAMPLE_W{1'b0}};
+        end else begin
+          fe_gain_low_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= product_low;
+          fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= product_high;
+          fe_gained_s4[component*SAMPLE_W+:SAMPLE_W] <= saturate_gain(sum);
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_valid_s3 <= 1'b0;
+      fe_valid_s4 <= 1'b0;
+    end else begin
+      fe_valid_s3 <= fe_valid_s2;
+      fe_valid_s4 <= fe_valid_s3;
+    end
+  end
+
+  // carrier derotator
+  sfu_fe_derotator u_derotator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .acq_nco_clear(acq_nco_clear),
+      .acq_nco_add(acq_nco_add),
+      .acq_nco_step(acq_nco_step),
+      .fe_nco_word(fe_nco_word),
+      .fe_i0_s4(fe_gained_s4[0*SAMPLE_W+:SAMPLE_W]),
+      .fe_q0_s4(fe_gained_s4[1*SAMPLE_W+:SAMPLE_W]),
+      .fe_i1_s4(fe_gained_s4[2*SAMPLE_W+:SAMPLE_W]),
+      .fe_q1_s4(fe_gained_s4[3*SAMPLE_W+:SAMPLE_W]),
+      .fe_i0_s7(fe_rotated_s7[0*SAMPLE_W+:SAMPLE_W]),
+      .fe_q0_s7(fe_rotated_s7[1*SAMPLE_W+:SAMPLE_W]),
+      .fe_i1_s7(fe_rotated_s7[2*SAMPLE_W+:SAMPLE_W]),
+      .fe_q1_s7(fe_rotated_s7[3*SAMPLE_W+:SAMPLE_W])
+  );
+
+  // valid through the derotator
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_valid_tail <= {LATENCY_TAIL{1'b0}};
+    else fe_valid_tail <= {fe_valid_tail[LATENCY_TAIL-2:0], fe_valid_s4};
+  end
+
+  // port time of each pair
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_time_pipe <= {(FE_LATENCY * TIME_CYCLE_W) {1'b0}};
+    else fe_time_pipe <= {fe_time_pipe[(FE_LATENCY-1)*TIME_CYCLE_W-1:0], fe_time_cycle};
+  end
+
+  assign fe_valid = fe_valid_tail[LATENCY_TAIL-1];
+  assign fe_i0 = fe_rotated_s7[0*SAMPLE_W+:SAMPLE_W];
+  assign fe_q0 = fe_rotated_s7[1*SAMPLE_W+:SAMPLE_W];
+  assign fe_i1 = fe_rotated_s7[2*SAMPLE_W+:SAMPLE_W];
+  assign fe_q1 = fe_rotated_s7[3*SAMPLE_W+:SAMPLE_W];
+  assign fe_time = {
+    fe_time_pipe[(FE_LATENCY-1)*TIME_CYCLE_W+:TIME_CYCLE_W], {TIME_CYCLE_LSB{1'b0}}
+  };
+
+endmodule

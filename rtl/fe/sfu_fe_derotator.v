@@ -1,0 +1,267 @@
+// Carrier derotator with its NCO.
+// We keep a phase and a frequency word in turns, round the phase of each lane
+// to ten bits and look up sine and cosine in a quarter-wave table. Each pair
+// is multiplied by exp(-j*phase) with every real multiply split over two
+// stages by coefficient halves, and the result is rounded and saturated.
+
+module sfu_fe_derotator (
+    input wire clk,
+    input wire rst_n,
+
+    // NCO control
+    input wire acq_nco_clear,
+    input wire acq_nco_add,
+    input wire [27:0] acq_nco_step,
+    output reg [27:0] fe_nco_word,
+
+    // samples after gain
+    input wire [9:0] fe_i0_s4,
+    input wire [9:0] fe_q0_s4,
+    input wire [9:0] fe_i1_s4,
+    input wire [9:0] fe_q1_s4,
+
+    // derotated samples
+    output wire [9:0] fe_i0_s7,
+    output wire [9:0] fe_q0_s7,
+    output wire [9:0] fe_i1_s7,
+    output wire [9:0] fe_q1_s7
+);
+
+  // The shared constants serve every unit, so most are unused here.
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_fe.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam LANES = 2;
+  localparam ANGLE_SHIFT = NCO_W - FE_ANGLE_W;
+  localparam [FE_ROM_ADDR_W-1:0] QUARTER = 1 << FE_ROM_INDEX_W;
+  localparam [FE_ROT_SUM_W-1:0] ROT_ROUND = 1 << (FE_COEF_FRAC_W - 1);
+  localparam HIGH_EXTEND_W = FE_ROT_SUM_W - FE_ROT_PROD_W - FE_COEF_LO_W;
+  localparam LOW_EXTEND_W = FE_ROT_SUM_W - FE_ROT_PROD_W;
+  localparam SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
+  localparam SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
+
+  // quadrants of the rounded angle
+  localparam [1:0] QUADRANT_0 = 2'd0;
+  localparam [1:0] QUADRANT_1 = 2'd1;
+  localparam [1:0] QUADRANT_2 = 2'd2;
+
+  reg [NCO_W-1:0] fe_nco_phase;
+  wire [LANES*2*SAMPLE_W-1:0] fe_sample_s4;
+  wire [LANES*2*SAMPLE_W-1:0] fe_sample_s7;
+
+  function [SAMPLE_W-1:0] saturate_rotation;
+    input [FE_ROT_SUM_W-1:0] value;
+    reg signed [FE_ROT_SUM_W-1:0] shifted;
+    begin
+      shifted = $signed(value) >>> FE_COEF_FRAC_W;
+      if (shifted > SAMPLE_MAX) saturate_rotation = SAMPLE_MAX[SAMPLE_W-1:0];
+      else if (shifted < SAMPLE_MIN) saturate_rotation = SAMPLE_MIN[SAMPLE_W-1:0];
+      else saturate_rotation = shifted[SAMPLE_W-1:0];
+    end
+  endfunction
+
+  // frequency word and phase
+  // A clear wins over an add in the same cycle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fe_nco_word  <= {NCO_W{1'b0}};
+      fe_nco_phase <= {NCO_W{1'b0}};
+    end else if (acq_nco_clear) begin
+      fe_nco_word  <= {NCO_W{1'b0}};
+      fe_nco_phase <= {NCO_W{1'b0}};
+    end else begin
+      if (acq_nco_add) fe_nco_word <= fe_nco_word + acq_nco_step;
+      fe_nco_phase <= fe_nco_phase + {fe_nco_word[NCO_W-2:0], 1'b0};
+    end
+  end
+
+  assign fe_sample_s4 = {fe_q1_s4, fe_i1_s4, fe_q0_s4, fe_i0_s4};
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      // angle, table, coefficient
+      // Only the top bits of the lane phase are used.
+      // verilator lint_off UNUSEDSIGNAL
+      wire [NCO_W-1:0] lane_phase;
+      // verilator lint_on UNUSEDSIGNAL
+      reg [FE_ANGLE_W-1:0] angle_s2;
+      wire [1:0] quadrant;
+      wire [FE_ROM_ADDR_W-1:0] sine_addr;
+      wire [FE_ROM_ADDR_W-1:0] cosine_addr;
+      wire [FE_ROM_VALUE_W-1:0] sine_value;
+      wire [FE_ROM_VALUE_W-1:0] cosine_value;
+      reg [1:0] quadrant_s3;
+      reg [FE_COEF_W-1:0] sine_s3;
+      reg [FE_COEF_W-1:0] cosine_s3;
+      reg [FE_COEF_W-1:0] coef_cos_s4;
+      reg [FE_COEF_W-1:0] coef_sin_s4;
+
+      // products and sums
+      wire signed [SAMPLE_W-1:0] sample_i;
+      wire signed [SAMPLE_W-1:0] sample_q;
+      wire signed [FE_COEF_LO_W:0] cos_low;
+      wire signed [FE_COEF_HI_W-1:0] cos_high;
+      wire signed [FE_COEF_LO_W:0] sin_low;
+      wire signed [FE_COEF_HI_W-1:0] sin_high;
+      reg signed [FE_ROT_PROD_W-1:0] i_cos_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] i_cos_high_s5;
+      reg signed [FE_ROT_PROD_W-1:0] q_sin_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] q_sin_high_s5;
+      reg signed [FE_ROT_PROD_W-1:0] q_cos_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] q_cos_high_s5;
+      reg signed [FE_ROT_PROD_W-1:0] i_sin_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] i_sin_high_s5;
+      reg [FE_ROT_SUM_W-1:0] real_s6;
+      reg [FE_ROT_SUM_W-1:0] imag_s6;
+      reg [SAMPLE_W-1:0] real_s7;
+      reg [SAMPLE_W-1:0] imag_s7;
+      wire [FE_ROT_SUM_W-1:0] i_cos;
+      wire [FE_ROT_SUM_W-1:0] q_sin;
+      wire [FE_ROT_SUM_W-1:0] q_cos;
+      wire [FE_ROT_SUM_W-1:0] i_sin;
+      wire [FE_ROT_SUM_W-1:0] real_sum;
+      wire [FE_ROT_SUM_W-1:0] imag_sum;
+
+      // lane 1 is one sample, so one word, ahead of lane 0
+      if (lane == 0) begin : g_phase_first
+        assign lane_phase = fe_nco_phase;
+      end else begin : g_phase_second
+        assign lane_phase = fe_nco_phase + fe_nco_word;
+      end
+
+      // round the angle half up
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) angle_s2 <= {FE_ANGLE_W{1'b0}};
+        else
+          angle_s2 <= lane_phase[NCO_W-1:ANGLE_SHIFT] +
+              {{(FE_ANGLE_W - 1) {1'b0}}, lane_phase[ANGLE_SHIFT-1]};
+      end
+
+      // quarter-wave lookup
+      assign quadrant = angle_s2[FE_ANGLE_W-1:FE_ROM_INDEX_W];
+      assign sine_addr = {1'b0, angle_s2[FE_ROM_INDEX_W-1:0]};
+      assign cosine_addr = QUARTER - sine_addr;
+
+      sfu_fe_sine_rom u_sine_rom (
+          .addr (sine_addr),
+          .value(sine_value)
+      );
+
+      sfu_fe_sine_rom u_cosine_rom (
+          .addr (cosine_addr),
+          .value(cosine_value)
+      );
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          quadrant_s3 <= 2'd0;
+          sine_s3 <= {FE_COEF_W{1'b0}};
+          cosine_s3 <= {FE_COEF_W{1'b0}};
+        end else begin
+          quadrant_s3 <= quadrant;
+          sine_s3 <= {1'b0, sine_value};
+          cosine_s3 <= {1'b0, cosine_value};
+        end
+      end
+
+      // signs by quadrant
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          coef_cos_s4 <= {FE_COEF_W{1'b0}};
+          coef_sin_s4 <= {FE_COEF_W{1'b0}};
+        end else begin
+          case (quadrant_s3)
+            QUADRANT_0: begin
+              coef_cos_s4 <= cosine_s3;
+              coef_sin_s4 <= sine_s3;
+            end
+            QUADRANT_1: begin
+              coef_cos_s4 <= -sine_s3;
+              coef_sin_s4 <= cosine_s3;
+            end
+            QUADRANT_2: begin
+              coef_cos_s4 <= -cosine_s3;
+              coef_sin_s4 <= -sine_s3;
+            end
+            default: begin
+              coef_cos_s4 <= sine_s3;
+              coef_sin_s4 <= -cosine_s3;
+            end
+          endcase
+        end
+      end
+
+      // partial products
+      assign sample_i = fe_sample_s4[(2*lane)*SAMPLE_W+:SAMPLE_W];
+      assign sample_q = fe_sample_s4[(2*lane+1)*SAMPLE_W+:SAMPLE_W];
+      assign cos_low  = {1'b0, coef_cos_s4[FE_COEF_LO_W-1:0]};
+      assign cos_high = coef_cos_s4[FE_COEF_W-1:FE_COEF_LO_W];
+      assign sin_low  = {1'b0, coef_sin_s4[FE_COEF_LO_W-1:0]};
+      assign sin_high = coef_sin_s4[FE_COEF_W-1:FE_COEF_LO_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          i_cos_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          i_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+          q_sin_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          q_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+          q_cos_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          q_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+          i_sin_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          i_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+        end else begin
+          i_cos_low_s5  <= sample_i * cos_low;
+          i_cos_high_s5 <= sample_i * cos_high;
+          q_sin_low_s5  <= sample_q * sin_low;
+          q_sin_high_s5 <= sample_q * sin_high;
+          q_cos_low_s5  <= sample_q * cos_low;
+          q_cos_high_s5 <= sample_q * cos_high;
+          i_sin_low_s5  <= sample_i * sin_low;
+          i_sin_high_s5 <= sample_i * sin_high;
+        end
+      end
+
+      // (I + jQ)(cos - j sin), rounded half up
+      assign i_cos = {
+        {HIGH_EXTEND_W{i_cos_high_s5[FE_ROT_PROD_W-1]}}, i_cos_high_s5, {FE_COEF_LO_W{1'b0}}
+      } + {{LOW_EXTEND_W{i_cos_low_s5[FE_ROT_PROD_W-1]}}, i_cos_low_s5};
+      assign q_sin = {
+        {HIGH_EXTEND_W{q_sin_high_s5[FE_ROT_PROD_W-1]}}, q_sin_high_s5, {FE_COEF_LO_W{1'b0}}
+      } + {{LOW_EXTEND_W{q_sin_low_s5[FE_ROT_PROD_W-1]}}, q_sin_low_s5};
+      assign q_cos = {
+        {HIGH_EXTEND_W{q_cos_high_s5[FE_ROT_PROD_W-1]}}, q_cos_high_s5, {FE_COEF_LO_W{1'b0}}
+      } + {{LOW_EXTEND_W{q_cos_low_s5[FE_ROT_PROD_W-1]}}, q_cos_low_s5};
+      assign i_sin = {
+        {HIGH_EXTEND_W{i_sin_high_s5[FE_ROT_PROD_W-1]}}, i_sin_high_s5, {FE_COEF_LO_W{1'b0}}
+      } + {{LOW_EXTEND_W{i_sin_low_s5[FE_ROT_PROD_W-1]}}, i_sin_low_s5};
+      assign real_sum = i_cos + q_sin + ROT_ROUND;
+      assign imag_sum = q_cos - i_sin + ROT_ROUND;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          real_s6 <= {FE_ROT_SUM_W{1'b0}};
+          imag_s6 <= {FE_ROT_SUM_W{1'b0}};
+          real_s7 <= {SAMPLE_W{1'b0}};
+          imag_s7 <= {SAMPLE_W{1'b0}};
+        end else begin
+          real_s6 <= real_sum;
+          imag_s6 <= imag_sum;
+          real_s7 <= saturate_rotation(real_s6);
+          imag_s7 <= saturate_rotation(imag_s6);
+        end
+      end
+
+      assign fe_sample_s7[(2*lane)*SAMPLE_W+:SAMPLE_W]   = real_s7;
+      assign fe_sample_s7[(2*lane+1)*SAMPLE_W+:SAMPLE_W] = imag_s7;
+    end
+  endgenerate
+
+  assign fe_i0_s7 = fe_sample_s7[0*SAMPLE_W+:SAMPLE_W];
+  assign fe_q0_s7 = fe_sample_s7[1*SAMPLE_W+:SAMPLE_W];
+  assign fe_i1_s7 = fe_sample_s7[2*SAMPLE_W+:SAMPLE_W];
+  assign fe_q1_s7 = fe_sample_s7[3*SAMPLE_W+:SAMPLE_W];
+
+endmodule
