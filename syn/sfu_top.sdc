@@ -1,0 +1,27 @@
+# Timing constraints for sfu_top (ASAP7, times in ps)
+
+set clk_period 2000
+set input_delay_max 500
+set input_delay_min 100
+set output_delay_max 500
+set output_delay_min 0
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+# data inputs
+set data_inputs [get_ports {adc_valid adc_i0* adc_q0* adc_i1* adc_q1* psel penable pwrite paddr* pwdata* pstrb* pprot* m_axis_tready}]
+set_input_delay -clock clk -max $input_delay_max $data_inputs
+set_input_delay -clock clk -min $input_delay_min $data_inputs
+
+# outputs
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# reset
+# rst_n only reaches the asynchronous pins of the reset synchronizer, whose
+# release is retimed to clk inside the block, so no path from the port is
+# timed. Before placement only data pins are timed, because the synchronized
+# reset net is not yet buffered and its recovery and removal figures mean
+# nothing until then.
+set_false_path -from [get_ports rst_n]
