@@ -1,0 +1,15 @@
+// Ranging unit sizes
+
+localparam RNG_SLOTS = 8;
+localparam RNG_SLOT_W = 3;
+localparam RNG_SUM_W = INTERVAL_W + 2;
+localparam RNG_SPREAD_W = INTERVAL_W + 3;
+localparam RNG_LOG2N = (FFT_N >= 4096) ? 12 : (FFT_N >= 2048) ? 11 : (FFT_N >= 1024) ? 10 :
+    (FFT_N >= 512) ? 9 : (FFT_N >= 256) ? 8 : (FFT_N >= 128) ? 7 : (FFT_N >= 64) ? 6 : 5;
+localparam RNG_DRIFT_SHIFT = RNG_LOG2N + 5;
+localparam RNG_DRIFT_W = DRIFT2_W + RNG_DRIFT_SHIFT;
+localparam RNG_NUM_W = RNG_DRIFT_W + 37;
+localparam RNG_DIVIDEND_W = RNG_NUM_W + TOF_FRAC_W;
+localparam RNG_QUOT_W = TOF_W - 1;
+localparam RNG_TOF_MAX = (1 << (TOF_W - 1)) - 1;
+localparam RNG_TOF_MIN = 1 << (TOF_W - 1);

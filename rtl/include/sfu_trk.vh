@@ -1,0 +1,22 @@
+// Tracker sizes and operation kinds
+
+localparam TRK_SLOTS = 12;
+localparam TRK_SLOT_W = 4;
+localparam TRK_COUNT_W = 5;
+localparam TRK_LIMIT_W = TIME_W + 2;
+localparam TRK_GAIN_Q_W = RATE_FRAC_W;
+localparam TRK_GAIN_NUM_W = TRK_GAIN_Q_W + TIME_W + 1;
+localparam TRK_ERROR_W = 42;
+localparam TRK_E_SUM_W = 74;
+localparam TRK_R_SUM_W = 60;
+localparam TRK_V_SUM_W = 84;
+localparam TRK_P_SUM_W = 74;
+
+// loop stages: state read into L1, write back from L9, result from L15
+localparam TRK_LOOP_LAST = 9;
+localparam TRK_STAGES = 14;
+
+localparam TRK_KIND_W = 2;
+localparam [TRK_KIND_W-1:0] TRK_KIND_UPDATE = 2'd0;
+localparam [TRK_KIND_W-1:0] TRK_KIND_PREDICT = 2'd1;
+localparam [TRK_KIND_W-1:0] TRK_KIND_REPORT = 2'd2;

@@ -1,0 +1,173 @@
+// Pipelined signed multiply-add, result = a * b + addends + carry_in mod 2^WIDTH
+// We cut both operands into 16-bit digits (the top digit signed, up to 17
+// bits), register every digit product, reduce the products and the addend
+// rows to two rows with a carry-save tree and finish with the two-stage
+// carry-select adder. The latency is MAC_LATENCY = 4 cycles for any width.
+
+module sfu_rng_mac #(
+    parameter A_W = 32,
+    parameter B_W = 32,
+    parameter ADDENDS = 1,
+    parameter WIDTH = 64
+) (
+    input wire clk,
+    input wire [A_W-1:0] mac_a,
+    input wire [B_W-1:0] mac_b,
+    input wire [ADDENDS*WIDTH-1:0] mac_addends,
+    input wire mac_carry_in,
+    output wire [WIDTH-1:0] mac_result
+);
+
+  localparam DIGIT_W = 16;
+  localparam DIGITS_A = (A_W + DIGIT_W - 2) / DIGIT_W;
+  localparam DIGITS_B = (B_W + DIGIT_W - 2) / DIGIT_W;
+  localparam EXT_A_W = DIGITS_A * DIGIT_W + 2;
+  localparam EXT_B_W = DIGITS_B * DIGIT_W + 2;
+  localparam PRODUCTS = DIGITS_A * DIGITS_B;
+  localparam PRODUCT_W = 2 * (DIGIT_W + 1);
+  localparam ROWS = PRODUCTS + ADDENDS;
+  localparam SPREAD_W = WIDTH + PRODUCT_W;
+
+  // Rows left after a number of 3:2 compressor levels.
+  function integer rows_after;
+    input integer levels;
+    integer n;
+    integer l;
+    begin
+      n = ROWS;
+      for (l = 0; l < levels; l = l + 1) n = n - n / 3;
+      rows_after = n;
+    end
+  endfunction
+
+  function integer tree_levels;
+    input integer unused;
+    integer l;
+    begin
+      tree_levels = 0;
+      for (l = 0; l < 16; l = l + 1) if (rows_after(l) > 2 && tree_levels == l) tree_levels = l + 1;
+    end
+  endfunction
+
+  localparam LEVELS = tree_levels(0);
+
+  // The extensions carry one spare sign bit, and the spread products and
+  // carries are cut to WIDTH bits, so some bits are unused by design.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [EXT_A_W-1:0] a_ext = {{(EXT_A_W - A_W) {mac_a[A_W-1]}}, mac_a};
+  wire [EXT_B_W-1:0] b_ext = {{(EXT_B_W - B_W) {mac_b[B_W-1]}}, mac_b};
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg [PRODUCTS*PRODUCT_W-1:0] mac_products_s1;
+  reg [ADDENDS*WIDTH-1:0] mac_addends_s1;
+  reg mac_carry_in_s1;
+  wire [ROWS*WIDTH-1:0] tree_rows;
+  wire [2*WIDTH-1:0] tree_out;
+  reg [WIDTH-1:0] mac_sum_s2;
+  reg [WIDTH-1:0] mac_carry_s2;
+  reg mac_carry_in_s2;
+
+  // digit products
+  genvar i;
+  genvar j;
+  generate
+    for (i = 0; i < DIGITS_A; i = i + 1) begin : g_digit_a
+      for (j = 0; j < DIGITS_B; j = j + 1) begin : g_digit_b
+        localparam P = i * DIGITS_B + j;
+        localparam SHIFT = DIGIT_W * (i + j);
+
+        wire [DIGIT_W:0] digit_a;
+        wire [DIGIT_W:0] digit_b;
+        // verilator lint_off UNUSEDSIGNAL
+        wire [SPREAD_W-1:0] spread;
+        // verilator lint_on UNUSEDSIGNAL
+
+        assign digit_a = (i == DIGITS_A - 1) ? a_ext[i*DIGIT_W+:DIGIT_W+1] :
+            {1'b0, a_ext[i*DIGIT_W+:DIGIT_W]};
+        assign digit_b = (j == DIGITS_B - 1) ? b_ext[j*DIGIT_W+:DIGIT_W+1] :
+            {1'b0, b_ext[j*DIGIT_W+:DIGIT_W]};
+
+        always @(posedge clk) begin
+          mac_products_s1[P*PRODUCT_W+:PRODUCT_W] <= $signed(digit_a) * $signed(digit_b);
+        end
+
+        // sign-extend and place by digit weight
+        assign spread = {{(SPREAD_W - PRODUCT_W) {mac_products_s1[P*PRODUCT_W+PRODUCT_W-1]}},
+                         mac_products_s1[P*PRODUCT_W+:PRODUCT_W]} << SHIFT;
+        assign tree_rows[P*WIDTH+:WIDTH] = spread[WIDTH-1:0];
+      end
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    mac_addends_s1  <= mac_addends;
+    mac_carry_in_s1 <= mac_carry_in;
+  end
+
+  assign tree_rows[ROWS*WIDTH-1:PRODUCTS*WIDTH] = mac_addends_s1;
+
+  // carry-save tree
+  genvar l;
+  genvar g;
+  generate
+    if (LEVELS == 0) begin : g_no_tree
+      if (ROWS == 1) begin : g_one_row
+        assign tree_out = {{WIDTH{1'b0}}, tree_rows};
+      end else begin : g_two_rows
+        assign tree_out = tree_rows;
+      end
+    end else begin : g_tree
+      for (l = 0; l < LEVELS; l = l + 1) begin : g_level
+        localparam IN_ROWS = rows_after(l);
+        localparam OUT_ROWS = rows_after(l + 1);
+        localparam TRIPLES = IN_ROWS / 3;
+
+        wire [ IN_ROWS*WIDTH-1:0] level_in;
+        wire [OUT_ROWS*WIDTH-1:0] level_out;
+
+        if (l == 0) begin : g_first
+          assign level_in = tree_rows;
+        end else begin : g_next
+          assign level_in = g_level[l-1].level_out;
+        end
+
+        for (g = 0; g < TRIPLES; g = g + 1) begin : g_triple
+          wire [WIDTH-1:0] x = level_in[(3*g)*WIDTH+:WIDTH];
+          wire [WIDTH-1:0] y = level_in[(3*g+1)*WIDTH+:WIDTH];
+          wire [WIDTH-1:0] z = level_in[(3*g+2)*WIDTH+:WIDTH];
+          // verilator lint_off UNUSEDSIGNAL
+          wire [WIDTH-1:0] majority = (x & y) | (x & z) | (y & z);
+          // verilator lint_on UNUSEDSIGNAL
+
+          assign level_out[(2*g)*WIDTH+:WIDTH]   = x ^ y ^ z;
+          assign level_out[(2*g+1)*WIDTH+:WIDTH] = {majority[WIDTH-2:0], 1'b0};
+        end
+
+        // rows left over pass straight through
+        if (IN_ROWS > 3 * TRIPLES) begin : g_rest
+          assign level_out[OUT_ROWS*WIDTH-1:2*TRIPLES*WIDTH] = level_in[IN_ROWS*WIDTH-1:3*TRIPLES*WIDTH];
+        end
+      end
+      assign tree_out = g_level[LEVELS-1].level_out;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    mac_sum_s2 <= tree_out[WIDTH-1:0];
+    mac_carry_s2 <= tree_out[2*WIDTH-1:WIDTH];
+    mac_carry_in_s2 <= mac_carry_in_s1;
+  end
+
+  // final add
+  sfu_rng_add #(
+      .WIDTH(WIDTH)
+  ) u_add (
+      .clk(clk),
+      .add_a(mac_sum_s2),
+      .add_b(mac_carry_s2),
+      .add_carry_in(mac_carry_in_s2),
+      .add_sum(mac_result)
+  );
+
+endmodule

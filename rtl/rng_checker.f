@@ -1,0 +1,1 @@
+rtl/rng/sfu_rng_checker.sv

@@ -1,0 +1,569 @@
+// Tracker and predictor, a range and rate filter per controller.
+// A front stage keeps its own copy of each controller's last measurement
+// time, so we decide on reinitialization and start the rate-gain division as
+// soon as a command arrives. Commands then wait in TRK_SLOTS slots, one gain
+// divider each, and issue in order into the filter loop, which holds only
+// the multiply-adds. A command whose controller is still in the loop waits.
+
+module sfu_trk #(
+    parameter CTRL_COUNT = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [39:0] sys_time,
+
+    // configuration
+    input wire [15:0] cfg_trk_alpha,
+    input wire [15:0] cfg_trk_beta,
+    input wire [31:0] cfg_trk_dt_limit,
+    input wire [CTRL_COUNT-1:0] host_trk_clear,
+
+    // from the ranging unit
+    input wire rng_out_valid,
+    output wire trk_in_ready,
+    input wire rng_out_type,
+    input wire [3:0] rng_out_status,
+    input wire [2:0] rng_out_ctrl,
+    input wire [CTRL_COUNT-1:0] rng_out_mask,
+    input wire [7:0] rng_out_tag,
+    input wire [23:0] rng_out_tof,
+    input wire [39:0] rng_out_tk,
+    input wire [39:0] rng_out_tp,
+
+    // results
+    output wire trk_result_valid,
+    output wire [127:0] trk_result_entry,
+    output wire trk_busy
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_trk.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer LAST_SLOT_INDEX = TRK_SLOTS - 1;
+  localparam [TRK_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[TRK_SLOT_W-1:0];
+  localparam [CTRL_ID_W:0] CTRL_LIMIT = CTRL_COUNT;
+  localparam [TIME_W-1:0] GAIN_DT_MIN = RATE_GAIN_DT_MIN;
+  localparam GAIN_DT_MIN_LOG2 = 16;
+  localparam DT_LIMIT_SHIFT = 7;
+  localparam FRONT_STAGES = 5;
+
+  // Keep a controller index inside the table, the value is unused otherwise.
+  function [CTRL_ID_W-1:0] table_index;
+    input [CTRL_ID_W-1:0] ctrl;
+    begin
+      table_index = ({1'b0, ctrl} < CTRL_LIMIT) ? ctrl : {CTRL_ID_W{1'b0}};
+    end
+  endfunction
+
+  // One-hot slot select, so that no read passes the last slot.
+  function [TRK_SLOTS-1:0] slot_select;
+    input [TRK_SLOT_W-1:0] slot;
+    integer i;
+    begin
+      for (i = 0; i < TRK_SLOTS; i = i + 1) slot_select[i] = slot == i[TRK_SLOT_W-1:0];
+    end
+  endfunction
+
+  // controller tables
+  reg [CTRL_COUNT-1:0] trk_copy_valid;
+  reg [TIME_W-1:0] trk_copy_time[0:CTRL_COUNT-1];
+  reg [CTRL_COUNT-1:0] trk_state_valid;
+  reg [RANGE_W-1:0] trk_state_r[0:CTRL_COUNT-1];
+  reg [RATE_W-1:0] trk_state_v[0:CTRL_COUNT-1];
+  reg [TIME_W-1:0] trk_state_t[0:CTRL_COUNT-1];
+  reg [TRK_COUNT_W-1:0] trk_in_flight[0:CTRL_COUNT-1];
+  reg [TRK_COUNT_W-1:0] trk_force[0:CTRL_COUNT-1];
+
+  // slots
+  reg trk_running;
+  reg [TRK_SLOTS-1:0] trk_slot_busy;
+  reg [TRK_SLOTS-1:0] trk_slot_done;
+  reg [TRK_SLOTS-1:0] trk_slot_dividing;
+  reg [TRK_SLOTS-1:0] trk_slot_reinit;
+  reg trk_slot_type[0:TRK_SLOTS-1];
+  reg [RES_STATUS_W-1:0] trk_slot_status[0:TRK_SLOTS-1];
+  reg [CTRL_ID_W-1:0] trk_slot_ctrl[0:TRK_SLOTS-1];
+  reg [CTRL_COUNT-1:0] trk_slot_mask[0:TRK_SLOTS-1];
+  reg [TAG_W-1:0] trk_slot_tag[0:TRK_SLOTS-1];
+  reg [TOF_W-1:0] trk_slot_tof[0:TRK_SLOTS-1];
+  reg [RANGE_W-1:0] trk_slot_z_next[0:TRK_SLOTS-1];
+  reg [TIME_W-1:0] trk_slot_tk[0:TRK_SLOTS-1];
+  reg [TIME_W-1:0] trk_slot_tp[0:TRK_SLOTS-1];
+  reg [TIME_W-1:0] trk_slot_dt[0:TRK_SLOTS-1];
+  reg [TIME_W-1:0] trk_slot_dtp[0:TRK_SLOTS-1];
+  wire [TRK_GAIN_Q_W-1:0] trk_slot_gain[0:TRK_SLOTS-1];
+  reg [TRK_SLOT_W-1:0] trk_accept_ptr;
+  reg [TRK_SLOT_W-1:0] trk_issue_ptr;
+
+  // front stage
+  reg [FRONT_STAGES:1] trk_front_valid;
+  reg [TRK_SLOT_W-1:0] trk_front_slot[1:FRONT_STAGES];
+  reg [FRONT_STAGES:1] trk_front_update;
+  reg [FRONT_STAGES:1] trk_front_copy_valid;
+  reg [TIME_W-1:0] trk_copy_time_s1;
+  reg [TIME_W-1:0] trk_tk_s1;
+  reg [TIME_W-1:0] trk_tp_s1;
+  reg [TOF_W-1:0] trk_tof_s1;
+  reg trk_dt_nonpositive_s4;
+  reg trk_dt_nonpositive_s5;
+  reg [TIME_W-1:0] trk_dt_s4;
+  reg [TIME_W-1:0] trk_dt_s5;
+  reg [TIME_W-1:0] trk_dtp_s4;
+  reg [TIME_W-1:0] trk_dtp_s5;
+  wire [TIME_W-1:0] trk_dt_s3;
+  wire [TIME_W-1:0] trk_dtp_s3;
+  wire [TRK_LIMIT_W-1:0] trk_margin_s5;
+
+  // issue
+  reg trk_issue_active;
+  reg [CTRL_COUNT-1:0] trk_issue_mask;
+  reg [TRK_KIND_W-1:0] issue_kind;
+  reg [CTRL_ID_W-1:0] issue_ctrl;
+  reg issue_fire;
+  reg issue_free;
+  reg [CTRL_COUNT-1:0] issue_remaining;
+  reg [CTRL_COUNT-1:0] issue_remaining_next;
+  reg issue_pick_any;
+  reg [CTRL_ID_W-1:0] issue_pick;
+
+  // loop interface
+  wire [CTRL_COUNT-1:0] loop_update_mask;
+  wire loop_active;
+  wire loop_wb_valid;
+  wire [CTRL_ID_W-1:0] loop_wb_ctrl;
+  wire [RANGE_W-1:0] loop_wb_r;
+  wire [RATE_W-1:0] loop_wb_v;
+  wire [TIME_W-1:0] loop_wb_t;
+  wire loop_wb_force;
+
+  // aging
+  wire [CTRL_ID_W-1:0] trk_age_ptr;
+  wire [CTRL_COUNT-1:0] trk_age_kill;
+  reg [CTRL_COUNT-1:0] trk_age_hold;
+
+  integer c;
+  integer s;
+
+  // accept
+  wire trk_accept = rng_out_valid && trk_in_ready;
+  wire [CTRL_ID_W-1:0] in_index = table_index(rng_out_ctrl);
+  wire in_update = rng_out_type == CMD_RANGE && rng_out_status == ST_OK &&
+      {1'b0, rng_out_ctrl} < CTRL_LIMIT;
+  wire in_copy_valid = trk_copy_valid[in_index] && !host_trk_clear[in_index];
+
+  // ready stays low in reset and in the first cycle after it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_running <= 1'b0;
+    end else begin
+      trk_running <= 1'b1;
+    end
+  end
+
+  assign trk_in_ready = trk_running && !(|(trk_slot_busy & slot_select(trk_accept_ptr)));
+
+  // slot pointers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_accept_ptr <= {TRK_SLOT_W{1'b0}};
+      trk_issue_ptr  <= {TRK_SLOT_W{1'b0}};
+    end else begin
+      if (trk_accept) begin
+        trk_accept_ptr <= (trk_accept_ptr == LAST_SLOT) ? {TRK_SLOT_W{1'b0}} : trk_accept_ptr + 1'b1;
+      end
+      if (issue_free) begin
+        trk_issue_ptr <= (trk_issue_ptr == LAST_SLOT) ? {TRK_SLOT_W{1'b0}} : trk_issue_ptr + 1'b1;
+      end
+    end
+  end
+
+  // Front copy of the last measurement time. A clear with updates in
+  // flight keeps the copy, because the last of them reinitializes the
+  // filter at exactly this time.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_copy_valid <= {CTRL_COUNT{1'b0}};
+    end else begin
+      for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+        if (trk_accept && in_update && in_index == c[CTRL_ID_W-1:0]) begin
+          trk_copy_valid[c] <= 1'b1;
+        end else if ((host_trk_clear[c] && trk_in_flight[c] == 0) || trk_age_kill[c]) begin
+          trk_copy_valid[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_accept && in_update) begin
+      trk_copy_time[in_index] <= rng_out_tk;
+    end
+  end
+
+  // front stage valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_front_valid <= {FRONT_STAGES{1'b0}};
+    end else begin
+      trk_front_valid <= {trk_front_valid[FRONT_STAGES-1:1], trk_accept};
+    end
+  end
+
+  always @(posedge clk) begin
+    trk_front_slot[1] <= trk_accept_ptr;
+    trk_front_update[1] <= in_update;
+    trk_front_copy_valid[1] <= in_copy_valid;
+    trk_copy_time_s1 <= trk_copy_time[in_index];
+    trk_tk_s1 <= rng_out_tk;
+    trk_tp_s1 <= rng_out_tp;
+    trk_tof_s1 <= rng_out_tof;
+    for (s = 2; s <= FRONT_STAGES; s = s + 1) begin
+      trk_front_slot[s] <= trk_front_slot[s-1];
+      trk_front_update[s] <= trk_front_update[s-1];
+      trk_front_copy_valid[s] <= trk_front_copy_valid[s-1];
+    end
+    trk_dt_nonpositive_s4 <= trk_dt_s3[TIME_W-1] || trk_dt_s3 == {TIME_W{1'b0}};
+    trk_dt_nonpositive_s5 <= trk_dt_nonpositive_s4;
+    trk_dt_s4 <= trk_dt_s3;
+    trk_dt_s5 <= trk_dt_s4;
+    trk_dtp_s4 <= trk_dtp_s3;
+    trk_dtp_s5 <= trk_dtp_s4;
+  end
+
+  // dt since the last measurement, and tp - tk for the prediction
+  sfu_rng_add #(
+      .WIDTH(TIME_W)
+  ) u_dt (
+      .clk(clk),
+      .add_a(trk_tk_s1),
+      .add_b(~trk_copy_time_s1),
+      .add_carry_in(1'b1),
+      .add_sum(trk_dt_s3)
+  );
+
+  sfu_rng_add #(
+      .WIDTH(TIME_W)
+  ) u_dtp (
+      .clk(clk),
+      .add_a(trk_tp_s1),
+      .add_b(~trk_tk_s1),
+      .add_carry_in(1'b1),
+      .add_sum(trk_dtp_s3)
+  );
+
+  // limit * 128 - dt goes negative when dt is over the limit
+  sfu_rng_add #(
+      .WIDTH(TRK_LIMIT_W)
+  ) u_dt_limit (
+      .clk(clk),
+      .add_a({
+        {(TRK_LIMIT_W - DT_LIMIT_W - DT_LIMIT_SHIFT) {1'b0}},
+        cfg_trk_dt_limit,
+        {DT_LIMIT_SHIFT{1'b0}}
+      }),
+      .add_b(~{{(TRK_LIMIT_W - TIME_W) {trk_dt_s3[TIME_W-1]}}, trk_dt_s3}),
+      .add_carry_in(1'b1),
+      .add_sum(trk_margin_s5)
+  );
+
+  wire front_dispatch = trk_front_valid[FRONT_STAGES];
+  wire [TRK_SLOT_W-1:0] front_slot = trk_front_slot[FRONT_STAGES];
+  wire front_reinit = !trk_front_copy_valid[FRONT_STAGES] || trk_dt_nonpositive_s5 ||
+      trk_margin_s5[TRK_LIMIT_W-1];
+  wire front_divide = front_dispatch && trk_front_update[FRONT_STAGES] && !front_reinit;
+  wire [TIME_W-1:0] front_divisor = (trk_dt_s5[TIME_W-1:GAIN_DT_MIN_LOG2] == 0) ? GAIN_DT_MIN : trk_dt_s5;
+
+  // slots and gain dividers
+  genvar k;
+  generate
+    for (k = 0; k < TRK_SLOTS; k = k + 1) begin : g_slot
+      wire div_start = front_divide && front_slot == k;
+      wire div_done;
+      // verilator lint_off UNUSEDSIGNAL
+      wire div_overflow;
+      // verilator lint_on UNUSEDSIGNAL
+
+      // The quotient never overflows because beta < 2^16 <= divisor.
+      sfu_rng_div #(
+          .NUM_W (TRK_GAIN_NUM_W),
+          .DEN_W (TIME_W),
+          .QUOT_W(TRK_GAIN_Q_W)
+      ) u_gain_div (
+          .clk(clk),
+          .rst_n(rst_n),
+          .div_start(div_start),
+          .div_numerator({
+            {(TRK_GAIN_NUM_W - TRK_GAIN_W - RATE_FRAC_W) {1'b0}}, cfg_trk_beta, {RATE_FRAC_W{1'b0}}
+          }),
+          .div_denominator(front_divisor),
+          .div_done(div_done),
+          .div_quotient(trk_slot_gain[k]),
+          .div_overflow(div_overflow)
+      );
+
+      // slot control
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          trk_slot_busy[k] <= 1'b0;
+          trk_slot_done[k] <= 1'b0;
+          trk_slot_dividing[k] <= 1'b0;
+        end else begin
+          if (trk_accept && trk_accept_ptr == k) begin
+            trk_slot_busy[k] <= 1'b1;
+          end else if (issue_free && trk_issue_ptr == k) begin
+            trk_slot_busy[k] <= 1'b0;
+          end
+
+          if (front_dispatch && front_slot == k) begin
+            trk_slot_done[k] <= !div_start;
+            trk_slot_dividing[k] <= div_start;
+          end else if (trk_slot_dividing[k] && div_done) begin
+            trk_slot_done[k] <= 1'b1;
+            trk_slot_dividing[k] <= 1'b0;
+          end else if (issue_free && trk_issue_ptr == k) begin
+            trk_slot_done[k] <= 1'b0;
+          end
+        end
+      end
+
+      // slot contents
+      always @(posedge clk) begin
+        if (trk_accept && trk_accept_ptr == k) begin
+          trk_slot_type[k] <= rng_out_type;
+          trk_slot_status[k] <= (rng_out_type == CMD_RANGE && rng_out_status == ST_OK && !in_update) ?
+              ST_TRK_NO_STATE : rng_out_status;
+          trk_slot_ctrl[k] <= rng_out_ctrl;
+          trk_slot_mask[k] <= rng_out_mask;
+          trk_slot_tag[k] <= rng_out_tag;
+          trk_slot_tof[k] <= rng_out_tof;
+          trk_slot_tk[k] <= rng_out_tk;
+          trk_slot_tp[k] <= rng_out_tp;
+        end
+        if (trk_front_valid[1] && trk_front_slot[1] == k) begin
+          trk_slot_z_next[k] <= {{(RANGE_W - TOF_W) {trk_tof_s1[TOF_W-1]}}, trk_tof_s1} + 1'b1;
+        end
+        if (front_dispatch && front_slot == k) begin
+          trk_slot_reinit[k] <= front_reinit;
+          trk_slot_dt[k] <= trk_dt_s5;
+          trk_slot_dtp[k] <= trk_dtp_s5;
+        end
+      end
+    end
+  endgenerate
+
+  // head slot read, a plain multiplexer over the slots in use
+  reg head_done;
+  reg head_type;
+  reg [RES_STATUS_W-1:0] head_status;
+  reg [CTRL_ID_W-1:0] head_ctrl;
+  reg [CTRL_COUNT-1:0] head_mask;
+  reg [TAG_W-1:0] head_tag;
+  reg [TOF_W-1:0] head_tof;
+  reg [RANGE_W-1:0] head_z_next;
+  reg [TIME_W-1:0] head_time;
+  reg [TIME_W-1:0] head_dt;
+  reg [TIME_W-1:0] head_dtp;
+  reg [TRK_GAIN_Q_W-1:0] head_gain;
+  reg head_reinit;
+
+  always @(*) begin
+    head_done = 1'b0;
+    head_type = 1'b0;
+    head_status = {RES_STATUS_W{1'b0}};
+    head_ctrl = {CTRL_ID_W{1'b0}};
+    head_mask = {CTRL_COUNT{1'b0}};
+    head_tag = {TAG_W{1'b0}};
+    head_tof = {TOF_W{1'b0}};
+    head_z_next = {RANGE_W{1'b0}};
+    head_time = {TIME_W{1'b0}};
+    head_dt = {TIME_W{1'b0}};
+    head_dtp = {TIME_W{1'b0}};
+    head_gain = {TRK_GAIN_Q_W{1'b0}};
+    head_reinit = 1'b0;
+    for (s = 0; s < TRK_SLOTS; s = s + 1) begin
+      if (trk_issue_ptr == s[TRK_SLOT_W-1:0]) begin
+        head_done = trk_slot_done[s];
+        head_type = trk_slot_type[s];
+        head_status = trk_slot_status[s];
+        head_ctrl = trk_slot_ctrl[s];
+        head_mask = trk_slot_mask[s];
+        head_tag = trk_slot_tag[s];
+        head_tof = trk_slot_tof[s];
+        head_z_next = trk_slot_z_next[s];
+        head_time = (trk_slot_type[s] == CMD_PREDICT) ? trk_slot_tp[s] : trk_slot_tk[s];
+        head_dt = trk_slot_dt[s];
+        head_dtp = trk_slot_dtp[s];
+        head_gain = trk_slot_gain[s];
+        head_reinit = trk_slot_reinit[s];
+      end
+    end
+  end
+
+  // issue in order, one operation per cycle
+
+  always @(*) begin
+    issue_remaining = trk_issue_active ? trk_issue_mask : head_mask;
+
+    // lowest requested controller
+    issue_pick_any = 1'b0;
+    issue_pick = {CTRL_ID_W{1'b0}};
+    for (c = CTRL_COUNT - 1; c >= 0; c = c - 1) begin
+      if (issue_remaining[c]) begin
+        issue_pick_any = 1'b1;
+        issue_pick = c[CTRL_ID_W-1:0];
+      end
+    end
+    issue_remaining_next = issue_remaining;
+    issue_remaining_next[issue_pick] = 1'b0;
+
+    issue_kind = TRK_KIND_REPORT;
+    issue_ctrl = head_ctrl;
+    issue_fire = 1'b0;
+    issue_free = 1'b0;
+    if (head_done) begin
+      if (head_type == CMD_PREDICT) begin
+        issue_kind = TRK_KIND_PREDICT;
+        issue_ctrl = issue_pick;
+        if (!issue_pick_any) begin
+          issue_free = 1'b1;
+        end else if (!loop_update_mask[issue_pick]) begin
+          issue_fire = 1'b1;
+          issue_free = issue_remaining_next == {CTRL_COUNT{1'b0}};
+        end
+      end else if (head_status == ST_OK) begin
+        issue_kind = TRK_KIND_UPDATE;
+        if (!loop_update_mask[table_index(head_ctrl)]) begin
+          issue_fire = 1'b1;
+          issue_free = 1'b1;
+        end
+      end else begin
+        issue_fire = 1'b1;
+        issue_free = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_issue_active <= 1'b0;
+      trk_issue_mask   <= {CTRL_COUNT{1'b0}};
+    end else if (issue_fire && issue_kind == TRK_KIND_PREDICT) begin
+      trk_issue_active <= !issue_free;
+      trk_issue_mask   <= issue_remaining_next;
+    end else if (issue_free) begin
+      trk_issue_active <= 1'b0;
+    end
+  end
+
+  wire [CTRL_ID_W-1:0] issue_index = table_index(issue_ctrl);
+
+  sfu_trk_loop #(
+      .CTRL_COUNT(CTRL_COUNT)
+  ) u_loop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .loop_issue(issue_fire),
+      .loop_kind(issue_kind),
+      .loop_ctrl(issue_ctrl),
+      .loop_tag(head_tag),
+      .loop_status(head_status),
+      .loop_tof(head_tof),
+      .loop_z_next(head_z_next),
+      .loop_time(head_time),
+      .loop_dt(head_dt),
+      .loop_dtp(head_dtp),
+      .loop_gain(head_gain),
+      .loop_reinit(head_reinit),
+      .loop_alpha(cfg_trk_alpha),
+      .loop_state_valid(trk_state_valid[issue_index]),
+      .loop_state_r(trk_state_r[issue_index]),
+      .loop_state_v(trk_state_v[issue_index]),
+      .loop_state_t(trk_state_t[issue_index]),
+      .loop_update_mask(loop_update_mask),
+      .loop_active(loop_active),
+      .loop_wb_valid(loop_wb_valid),
+      .loop_wb_ctrl(loop_wb_ctrl),
+      .loop_wb_force(loop_wb_force),
+      .loop_wb_r(loop_wb_r),
+      .loop_wb_v(loop_wb_v),
+      .loop_wb_t(loop_wb_t),
+      .trk_result_valid(trk_result_valid),
+      .trk_result_entry(trk_result_entry)
+  );
+
+  // A clear reinitializes every update already in flight for that
+  // controller. Updates leave in order, so we count how many of the next
+  // write-backs must reinitialize.
+  wire [CTRL_ID_W-1:0] wb_index = table_index(loop_wb_ctrl);
+  assign loop_wb_force = trk_force[wb_index] != 0 || host_trk_clear[wb_index];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+        trk_in_flight[c] <= {TRK_COUNT_W{1'b0}};
+        trk_force[c] <= {TRK_COUNT_W{1'b0}};
+      end
+    end else begin
+      for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+        trk_in_flight[c] <= trk_in_flight[c] + {{(TRK_COUNT_W - 1) {1'b0}}, trk_accept && in_update && in_index == c[CTRL_ID_W-1:0]} -
+            {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[CTRL_ID_W-1:0]};
+        if (host_trk_clear[c]) begin
+          trk_force[c] <= trk_in_flight[c] - {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[CTRL_ID_W-1:0]};
+        end else if (loop_wb_valid && wb_index == c[CTRL_ID_W-1:0] && trk_force[c] != 0) begin
+          trk_force[c] <= trk_force[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // filter state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_state_valid <= {CTRL_COUNT{1'b0}};
+    end else begin
+      for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+        if (loop_wb_valid && wb_index == c[CTRL_ID_W-1:0]) begin
+          trk_state_valid[c] <= 1'b1;
+        end else if (host_trk_clear[c] || trk_age_kill[c]) begin
+          trk_state_valid[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (loop_wb_valid) begin
+      trk_state_r[wb_index] <= loop_wb_r;
+      trk_state_v[wb_index] <= loop_wb_v;
+      trk_state_t[wb_index] <= loop_wb_t;
+    end
+  end
+
+  // aging
+  always @(*) begin
+    for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+      trk_age_hold[c] = trk_in_flight[c] != 0 || (trk_accept && in_update && in_index == c[CTRL_ID_W-1:0]);
+    end
+  end
+
+  sfu_trk_age #(
+      .CTRL_COUNT(CTRL_COUNT)
+  ) u_age (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sys_time(sys_time),
+      .cfg_trk_dt_limit(cfg_trk_dt_limit),
+      .age_state_valid(trk_state_valid),
+      .age_ptr(trk_age_ptr),
+      .age_state_t(trk_state_t[trk_age_ptr]),
+      .age_hold(trk_age_hold),
+      .age_wb_valid(loop_wb_valid),
+      .age_wb_ctrl(loop_wb_ctrl),
+      .age_kill(trk_age_kill)
+  );
+
+  assign trk_busy = |trk_front_valid || |trk_slot_busy || loop_active || trk_issue_active;
+
+endmodule

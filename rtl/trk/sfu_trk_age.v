@@ -1,0 +1,106 @@
+// Tracker state aging.
+// We read one controller per cycle in rotation, compute the age of its
+// state against the system time and invalidate it when the age is negative
+// or over the dt limit. A controller with an update in flight, or written
+// since its time was read, is left alone until the next round.
+
+module sfu_trk_age #(
+    parameter CTRL_COUNT = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [39:0] sys_time,
+    input wire [31:0] cfg_trk_dt_limit,
+    input wire [CTRL_COUNT-1:0] age_state_valid,
+    output reg [2:0] age_ptr,
+    input wire [39:0] age_state_t,
+    input wire [CTRL_COUNT-1:0] age_hold,
+    input wire age_wb_valid,
+    input wire [2:0] age_wb_ctrl,
+    output reg [CTRL_COUNT-1:0] age_kill
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_trk.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam AGE_STAGES = 5;
+  localparam DT_LIMIT_SHIFT = 7;
+  localparam integer LAST_CTRL_INDEX = CTRL_COUNT - 1;
+  localparam [CTRL_ID_W-1:0] LAST_CTRL = LAST_CTRL_INDEX[CTRL_ID_W-1:0];
+
+  reg [AGE_STAGES:1] age_valid;
+  reg [CTRL_ID_W-1:0] age_ctrl[1:AGE_STAGES];
+  reg [AGE_STAGES:1] age_touched;
+  reg [TIME_W-1:0] age_now_s1;
+  reg [TIME_W-1:0] age_t_s1;
+  reg age_negative_s4;
+  reg age_negative_s5;
+  wire [CTRL_ID_W-1:0] age_index = age_ctrl[AGE_STAGES];
+  wire [TIME_W-1:0] age_s3;
+  wire [TRK_LIMIT_W-1:0] age_excess_s5;
+
+  integer s;
+  integer c;
+
+  // rotation and stage control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_ptr <= {CTRL_ID_W{1'b0}};
+      age_valid <= {AGE_STAGES{1'b0}};
+      age_touched <= {AGE_STAGES{1'b0}};
+    end else begin
+      age_ptr <= (age_ptr == LAST_CTRL) ? {CTRL_ID_W{1'b0}} : age_ptr + 1'b1;
+      age_valid <= {age_valid[AGE_STAGES-1:1], age_state_valid[age_ptr]};
+      age_touched[1] <= age_wb_valid && age_wb_ctrl == age_ptr;
+      for (s = 2; s <= AGE_STAGES; s = s + 1) begin
+        age_touched[s] <= age_touched[s-1] || (age_wb_valid && age_wb_ctrl == age_ctrl[s-1]);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    age_ctrl[1] <= age_ptr;
+    for (s = 2; s <= AGE_STAGES; s = s + 1) age_ctrl[s] <= age_ctrl[s-1];
+    age_now_s1 <= sys_time;
+    age_t_s1 <= age_state_t;
+    age_negative_s4 <= age_s3[TIME_W-1];
+    age_negative_s5 <= age_negative_s4;
+  end
+
+  // age of the state
+  sfu_rng_add #(
+      .WIDTH(TIME_W)
+  ) u_age (
+      .clk(clk),
+      .add_a(age_now_s1),
+      .add_b(~age_t_s1),
+      .add_carry_in(1'b1),
+      .add_sum(age_s3)
+  );
+
+  // age - limit * 128 - 1 is not negative when the age is over the limit
+  sfu_rng_add #(
+      .WIDTH(TRK_LIMIT_W)
+  ) u_age_limit (
+      .clk(clk),
+      .add_a({{(TRK_LIMIT_W - TIME_W) {age_s3[TIME_W-1]}}, age_s3}),
+      .add_b(~{{(TRK_LIMIT_W - DT_LIMIT_W - DT_LIMIT_SHIFT) {1'b0}}, cfg_trk_dt_limit, {DT_LIMIT_SHIFT{1'b0}}}),
+      .add_carry_in(1'b0),
+      .add_sum(age_excess_s5)
+  );
+
+  // invalidate
+  wire age_expired = age_valid[AGE_STAGES] && !age_touched[AGE_STAGES] &&
+      (age_negative_s5 || !age_excess_s5[TRK_LIMIT_W-1]);
+  wire age_blocked = age_hold[age_index] || (age_wb_valid && age_wb_ctrl == age_index);
+
+  always @(*) begin
+    age_kill = {CTRL_COUNT{1'b0}};
+    for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+      if (age_expired && !age_blocked && age_index == c[CTRL_ID_W-1:0]) age_kill[c] = 1'b1;
+    end
+  end
+
+endmodule

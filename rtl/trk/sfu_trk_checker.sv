@@ -1,0 +1,127 @@
+// Interlock, slot, counter and result checks for the tracker
+
+module sfu_trk_checker #(
+    parameter CTRL_COUNT = 8,
+    parameter SLOTS = 12,
+    parameter SLOT_W = 4,
+    parameter COUNT_W = 5,
+    parameter RESULT_LATENCY = 15
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic rng_out_valid,
+    input logic trk_in_ready,
+    input logic issue_fire,
+    input logic issue_free,
+    input logic [1:0] issue_kind,
+    input logic [2:0] issue_ctrl,
+    input logic head_done,
+    input logic [CTRL_COUNT-1:0] loop_update_mask,
+    input logic loop_wb_valid,
+    input logic loop_wb_force,
+    input logic [2:0] wb_index,
+    input logic [CTRL_COUNT-1:0] trk_age_kill,
+    input logic [COUNT_W-1:0] trk_in_flight[CTRL_COUNT],
+    input logic [COUNT_W-1:0] trk_force[CTRL_COUNT],
+    input logic front_dispatch,
+    input logic [SLOT_W-1:0] front_slot,
+    input logic [SLOTS-1:0] trk_slot_busy,
+    input logic [SLOTS-1:0] trk_slot_done,
+    input logic [SLOTS-1:0] trk_slot_dividing,
+    input logic [SLOT_W-1:0] trk_issue_ptr,
+    input logic trk_result_valid,
+    input logic [127:0] trk_result_entry,
+    input logic trk_busy
+);
+
+  localparam logic [1:0] KIND_REPORT = 2'd2;
+
+  // no read of a controller whose update is still in the loop
+  a_interlock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_fire && issue_kind != KIND_REPORT |-> !loop_update_mask[issue_ctrl]);
+
+  // every issued operation gives exactly one result, in issue order
+  a_result_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_fire |-> ##RESULT_LATENCY trk_result_valid);
+
+  a_result_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_result_valid |-> $past(
+      issue_fire, RESULT_LATENCY
+  ));
+
+  a_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_result_valid |-> !$isunknown(
+      trk_result_entry
+  ));
+
+  // slots are used in order and never twice
+  a_dispatch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_dispatch |-> trk_slot_busy[front_slot] && !trk_slot_done[front_slot] &&
+          !trk_slot_dividing[front_slot]);
+
+  a_issue_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_done || issue_free |-> trk_slot_busy[trk_issue_ptr]);
+
+  // in-flight counting
+  a_write_back_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) loop_wb_valid |-> trk_in_flight[wb_index] != 0);
+
+  for (genvar c = 0; c < CTRL_COUNT; c++) begin : g_ctrl
+    a_age_idle :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_age_kill[c] |-> trk_in_flight[c] == 0);
+
+    a_force_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_force[c] <= trk_in_flight[c]);
+  end
+
+  a_idle_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !trk_busy |-> trk_slot_busy == '0);
+
+  c_interlock_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) head_done && !issue_fire && !issue_free);
+
+  c_forced_reinit :
+  cover property (@(posedge clk) disable iff (!rst_n) loop_wb_valid && loop_wb_force);
+
+  c_age_kill :
+  cover property (@(posedge clk) disable iff (!rst_n) |trk_age_kill);
+
+endmodule
+
+bind sfu_trk sfu_trk_checker #(
+    .CTRL_COUNT(CTRL_COUNT),
+    .SLOTS(TRK_SLOTS),
+    .SLOT_W(TRK_SLOT_W),
+    .COUNT_W(TRK_COUNT_W),
+    .RESULT_LATENCY(TRK_STAGES + 1)
+) u_trk_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rng_out_valid(rng_out_valid),
+    .trk_in_ready(trk_in_ready),
+    .issue_fire(issue_fire),
+    .issue_free(issue_free),
+    .issue_kind(issue_kind),
+    .issue_ctrl(issue_ctrl),
+    .head_done(head_done),
+    .loop_update_mask(loop_update_mask),
+    .loop_wb_valid(loop_wb_valid),
+    .loop_wb_force(loop_wb_force),
+    .wb_index(wb_index),
+    .trk_age_kill(trk_age_kill),
+    .trk_in_flight(trk_in_flight),
+    .trk_force(trk_force),
+    .front_dispatch(front_dispatch),
+    .front_slot(front_slot),
+    .trk_slot_busy(trk_slot_busy),
+    .trk_slot_done(trk_slot_done),
+    .trk_slot_dividing(trk_slot_dividing),
+    .trk_issue_ptr(trk_issue_ptr),
+    .trk_result_valid(trk_result_valid),
+    .trk_result_entry(trk_result_entry),
+    .trk_busy(trk_busy)
+);

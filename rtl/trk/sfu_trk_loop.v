@@ -1,0 +1,319 @@
+// Tracker filter loop and predictor.
+// An issued operation carries the controller state read at issue. We form
+// the innovation e in one multiply-add, the new range and rate from e in two
+// more, and write back from L9, so the same controller can issue again ten
+// cycles after its last update. A shared tail then extrapolates the range
+// to the presentation time and formats the result entry at L15.
+
+module sfu_trk_loop #(
+    parameter CTRL_COUNT = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // issue
+    input wire loop_issue,
+    input wire [1:0] loop_kind,
+    input wire [2:0] loop_ctrl,
+    input wire [7:0] loop_tag,
+    input wire [3:0] loop_status,
+    input wire [23:0] loop_tof,
+    input wire [31:0] loop_z_next,
+    input wire [39:0] loop_time,
+    input wire [39:0] loop_dt,
+    input wire [39:0] loop_dtp,
+    input wire [39:0] loop_gain,
+    input wire loop_reinit,
+    input wire [15:0] loop_alpha,
+    input wire loop_state_valid,
+    input wire [31:0] loop_state_r,
+    input wire [31:0] loop_state_v,
+    input wire [39:0] loop_state_t,
+
+    // interlock and write back
+    output wire [CTRL_COUNT-1:0] loop_update_mask,
+    output wire loop_active,
+    output wire loop_wb_valid,
+    output wire [2:0] loop_wb_ctrl,
+    input wire loop_wb_force,
+    output wire [31:0] loop_wb_r,
+    output wire [31:0] loop_wb_v,
+    output wire [39:0] loop_wb_t,
+
+    // result
+    output reg trk_result_valid,
+    output reg [127:0] trk_result_entry
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_trk.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam [RANGE_W-1:0] RANGE_MAX = {1'b0, {(RANGE_W - 1) {1'b1}}};
+  localparam [RANGE_W-1:0] RANGE_MIN = {1'b1, {(RANGE_W - 1) {1'b0}}};
+  localparam TAIL_FIRST = TRK_LOOP_LAST + 1;
+
+  // Saturate a signed value to RANGE_W bits.
+  function [RANGE_W-1:0] saturate;
+    input [TRK_V_SUM_W-1:0] value;
+    input integer top;
+    integer b;
+    reg same;
+    begin
+      same = 1'b1;
+      for (b = RANGE_W; b < TRK_V_SUM_W; b = b + 1) begin
+        if (b <= top && value[b] != value[RANGE_W-1]) same = 1'b0;
+      end
+      if (same) saturate = value[RANGE_W-1:0];
+      else saturate = value[top] ? RANGE_MIN : RANGE_MAX;
+    end
+  endfunction
+
+  // per-stage operation fields
+  reg [TRK_STAGES:1] loop_valid;
+  reg [TRK_KIND_W-1:0] loop_kind_s[1:TRK_STAGES];
+  reg [CTRL_ID_W-1:0] loop_ctrl_s[1:TRK_STAGES];
+  reg [TAG_W-1:0] loop_tag_s[1:TRK_STAGES];
+  reg [RES_STATUS_W-1:0] loop_status_s[1:TRK_STAGES];
+  reg [TOF_W-1:0] loop_tof_s[1:TRK_STAGES];
+  reg [TIME_W-1:0] loop_time_s[1:TRK_STAGES];
+  reg [TRK_STAGES:1] loop_reinit_s;
+  reg [TRK_STAGES:1] loop_state_valid_s;
+  reg [RANGE_W-1:0] loop_r_s[1:TRK_STAGES];
+  reg [RATE_W-1:0] loop_v_s[1:TRK_STAGES];
+  reg [TIME_W-1:0] loop_dtp_s[1:TRK_STAGES];
+  reg [TRK_GAIN_Q_W-1:0] loop_gain_s[1:5];
+  reg [TRK_GAIN_W-1:0] loop_alpha_s[1:5];
+  reg [TIME_W-1:0] loop_dt_s1;
+  reg [RANGE_W-1:0] loop_z_next_s1;
+  reg [TIME_W-1:0] loop_t_s1;
+
+  wire [TIME_W-1:0] loop_pred_dtp_s3;
+  // the low 32 bits of the innovation sum are the fraction that is floored
+  // verilator lint_off UNUSEDSIGNAL
+  wire [TRK_E_SUM_W-1:0] loop_e_sum_s5;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [TRK_R_SUM_W-1:0] loop_r_sum_s9;
+  wire [TRK_V_SUM_W-1:0] loop_v_sum_s9;
+  wire [TRK_P_SUM_W-1:0] loop_p_sum_s14;
+  wire [TRK_ERROR_W-1:0] loop_e_s5 = loop_e_sum_s5[TRK_E_SUM_W-1:RANGE_W];
+  wire [RANGE_W-1:0] loop_z_s5 = {{(RANGE_W - TOF_W) {loop_tof_s[5][TOF_W-1]}}, loop_tof_s[5]};
+  wire [RANGE_W-1:0] loop_z_s9 = {{(RANGE_W - TOF_W) {loop_tof_s[9][TOF_W-1]}}, loop_tof_s[9]};
+
+  integer s;
+  integer c;
+
+  // stage valids
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loop_valid <= {TRK_STAGES{1'b0}};
+    end else begin
+      loop_valid <= {loop_valid[TRK_STAGES-1:1], loop_issue};
+    end
+  end
+
+  // operation fields down the pipeline
+  always @(posedge clk) begin
+    loop_kind_s[1] <= loop_kind;
+    loop_ctrl_s[1] <= loop_ctrl;
+    loop_tag_s[1] <= loop_tag;
+    loop_status_s[1] <= loop_status;
+    loop_tof_s[1] <= loop_tof;
+    loop_time_s[1] <= loop_time;
+    loop_reinit_s[1] <= loop_reinit;
+    loop_state_valid_s[1] <= loop_state_valid;
+    loop_r_s[1] <= loop_state_r;
+    loop_v_s[1] <= loop_state_v;
+    loop_dtp_s[1] <= loop_dtp;
+    loop_gain_s[1] <= loop_gain;
+    loop_alpha_s[1] <= loop_alpha;
+    loop_dt_s1 <= loop_dt;
+    loop_z_next_s1 <= loop_z_next;
+    loop_t_s1 <= loop_state_t;
+
+    for (s = 2; s <= TRK_STAGES; s = s + 1) begin
+      loop_kind_s[s] <= loop_kind_s[s-1];
+      loop_ctrl_s[s] <= loop_ctrl_s[s-1];
+      loop_tag_s[s] <= loop_tag_s[s-1];
+      loop_status_s[s] <= loop_status_s[s-1];
+      loop_tof_s[s] <= loop_tof_s[s-1];
+      loop_time_s[s] <= loop_time_s[s-1];
+      loop_reinit_s[s] <= loop_reinit_s[s-1];
+      loop_state_valid_s[s] <= loop_state_valid_s[s-1];
+      loop_r_s[s] <= loop_r_s[s-1];
+      loop_v_s[s] <= loop_v_s[s-1];
+      loop_dtp_s[s] <= loop_dtp_s[s-1];
+    end
+    for (s = 2; s <= 5; s = s + 1) begin
+      loop_gain_s[s]  <= loop_gain_s[s-1];
+      loop_alpha_s[s] <= loop_alpha_s[s-1];
+    end
+
+    // a prediction uses its own time since the last update
+    if (loop_kind_s[3] == TRK_KIND_PREDICT) begin
+      loop_dtp_s[4] <= loop_pred_dtp_s3;
+    end
+
+    // range and rate leaving the loop
+    if (loop_kind_s[TRK_LOOP_LAST] == TRK_KIND_UPDATE) begin
+      loop_r_s[TAIL_FIRST] <= loop_wb_r;
+      loop_v_s[TAIL_FIRST] <= loop_wb_v;
+    end
+  end
+
+  // prediction interval
+  sfu_rng_add #(
+      .WIDTH(TIME_W)
+  ) u_pred_dtp (
+      .clk(clk),
+      .add_a(loop_time_s[1]),
+      .add_b(~loop_t_s1),
+      .add_carry_in(1'b1),
+      .add_sum(loop_pred_dtp_s3)
+  );
+
+  // e = z - (r + asr(v*dt, 32)), formed as the ceiling of
+  // (z*2^32 - r*2^32 - v*dt) / 2^32 with ~v*dt + dt = -v*dt and
+  // {~r, ones} = -r*2^32 - 1, so that the top bits of the sum are e.
+  sfu_rng_mac #(
+      .A_W(RATE_W),
+      .B_W(TIME_W),
+      .ADDENDS(3),
+      .WIDTH(TRK_E_SUM_W)
+  ) u_error (
+      .clk(clk),
+      .mac_a(~loop_v_s[1]),
+      .mac_b(loop_dt_s1),
+      .mac_addends({
+        {{(TRK_E_SUM_W - TIME_W) {loop_dt_s1[TIME_W-1]}}, loop_dt_s1},
+        {{(TRK_E_SUM_W - 2 * RANGE_W) {~loop_r_s[1][RANGE_W-1]}}, ~loop_r_s[1], {RANGE_W{1'b1}}},
+        {{(TRK_E_SUM_W - 2 * RANGE_W) {loop_z_next_s1[RANGE_W-1]}}, loop_z_next_s1, {RANGE_W{1'b0}}}
+      }),
+      .mac_carry_in(1'b0),
+      .mac_result(loop_e_sum_s5)
+  );
+
+  // r' = z + asr((alpha - 2^16) * e, 16), the same as rp + asr(alpha*e, 16)
+  sfu_rng_mac #(
+      .A_W(TRK_GAIN_W + 1),
+      .B_W(TRK_ERROR_W),
+      .ADDENDS(1),
+      .WIDTH(TRK_R_SUM_W)
+  ) u_range (
+      .clk(clk),
+      .mac_a({1'b1, loop_alpha_s[5]}),
+      .mac_b(loop_e_s5),
+      .mac_addends({
+        {(TRK_R_SUM_W - RANGE_W - TRK_GAIN_W) {loop_z_s5[RANGE_W-1]}}, loop_z_s5, {TRK_GAIN_W{1'b0}}
+      }),
+      .mac_carry_in(1'b0),
+      .mac_result(loop_r_sum_s9)
+  );
+
+  // v' = v + asr(gain * e, 24)
+  sfu_rng_mac #(
+      .A_W(TRK_GAIN_Q_W + 1),
+      .B_W(TRK_ERROR_W),
+      .ADDENDS(1),
+      .WIDTH(TRK_V_SUM_W)
+  ) u_rate (
+      .clk(clk),
+      .mac_a({1'b0, loop_gain_s[5]}),
+      .mac_b(loop_e_s5),
+      .mac_addends({{(TRK_V_SUM_W - RATE_W - 24) {loop_v_s[5][RATE_W-1]}}, loop_v_s[5], 24'd0}),
+      .mac_carry_in(1'b0),
+      .mac_result(loop_v_sum_s9)
+  );
+
+  // write back
+  assign loop_wb_valid = loop_valid[TRK_LOOP_LAST] && loop_kind_s[TRK_LOOP_LAST] == TRK_KIND_UPDATE;
+  assign loop_wb_ctrl = loop_ctrl_s[TRK_LOOP_LAST];
+  assign loop_wb_t = loop_time_s[TRK_LOOP_LAST];
+  assign loop_wb_r = (loop_reinit_s[TRK_LOOP_LAST] || loop_wb_force) ? loop_z_s9 : saturate(
+      {{(TRK_V_SUM_W - TRK_R_SUM_W) {loop_r_sum_s9[TRK_R_SUM_W-1]}}, loop_r_sum_s9} >> 16,
+      TRK_R_SUM_W - 17
+  );
+  assign loop_wb_v = (loop_reinit_s[TRK_LOOP_LAST] || loop_wb_force) ? {RATE_W{1'b0}} : saturate(
+      loop_v_sum_s9 >> 24, TRK_V_SUM_W - 25
+  );
+
+  // interlock
+  reg [CTRL_COUNT-1:0] update_mask;
+  always @(*) begin
+    update_mask = {CTRL_COUNT{1'b0}};
+    for (s = 1; s <= TRK_LOOP_LAST; s = s + 1) begin
+      for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+        if (loop_valid[s] && loop_kind_s[s] == TRK_KIND_UPDATE && loop_ctrl_s[s] == c[CTRL_ID_W-1:0]) begin
+          update_mask[c] = 1'b1;
+        end
+      end
+    end
+  end
+  assign loop_update_mask = update_mask;
+  assign loop_active = |loop_valid;
+
+  // pr = sat32(r + asr(v * dtp, 32))
+  sfu_rng_mac #(
+      .A_W(RATE_W),
+      .B_W(TIME_W),
+      .ADDENDS(1),
+      .WIDTH(TRK_P_SUM_W)
+  ) u_predict (
+      .clk(clk),
+      .mac_a(loop_v_s[TAIL_FIRST]),
+      .mac_b(loop_dtp_s[TAIL_FIRST]),
+      .mac_addends({
+        {(TRK_P_SUM_W - 2 * RANGE_W) {loop_r_s[TAIL_FIRST][RANGE_W-1]}},
+        loop_r_s[TAIL_FIRST],
+        {RANGE_W{1'b0}}
+      }),
+      .mac_carry_in(1'b0),
+      .mac_result(loop_p_sum_s14)
+  );
+
+  // result entry
+  localparam LAST = TRK_STAGES;
+  wire [RANGE_W-1:0] predicted = saturate(
+      {{(TRK_V_SUM_W - TRK_P_SUM_W) {loop_p_sum_s14[TRK_P_SUM_W-1]}}, loop_p_sum_s14} >> 32,
+      TRK_P_SUM_W - 33
+  );
+  wire last_predict = loop_kind_s[LAST] == TRK_KIND_PREDICT;
+  wire last_ok = loop_kind_s[LAST] == TRK_KIND_UPDATE || (last_predict && loop_state_valid_s[LAST]);
+  reg [ENTRY_W-1:0] entry;
+
+  always @(*) begin
+    entry = {ENTRY_W{1'b0}};
+    entry[ENTRY_TYPE_LSB+:RES_TYPE_W] = last_predict ? RES_TYPE_PREDICT : RES_TYPE_RANGE;
+    entry[ENTRY_CTRL_LSB+:CTRL_ID_W] = loop_ctrl_s[LAST];
+    entry[ENTRY_TIME_LSB+:TIME_W] = loop_time_s[LAST];
+    if (last_predict) begin
+      entry[ENTRY_STATUS_LSB+:RES_STATUS_W] = loop_state_valid_s[LAST] ? ST_OK : ST_TRK_NO_STATE;
+      if (last_ok) begin
+        entry[ENTRY_VALUE24_LSB+:TOF_W] = loop_v_s[LAST][RATE_W-1:RATE_W-TOF_W];
+      end
+    end else begin
+      entry[ENTRY_STATUS_LSB+:RES_STATUS_W] = loop_status_s[LAST];
+      entry[ENTRY_TAG_LSB+:TAG_W] = loop_tag_s[LAST];
+      if (last_ok) begin
+        entry[ENTRY_VALUE24_LSB+:TOF_W] = loop_tof_s[LAST];
+      end
+    end
+    if (last_ok) begin
+      entry[ENTRY_VALUE32_LSB+:RANGE_W] = predicted;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_result_valid <= 1'b0;
+    end else begin
+      trk_result_valid <= loop_valid[LAST];
+    end
+  end
+
+  always @(posedge clk) begin
+    trk_result_entry <= entry;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/trk/sfu_trk_checker.sv
