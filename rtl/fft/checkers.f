@@ -1,0 +1,1 @@
+rtl/fft/sfu_fft_checker.sv

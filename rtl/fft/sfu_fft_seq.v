@@ -1,0 +1,355 @@
+// Pass sequencer and address control of the correlation engine.
+// We step through the passes of a frame (forward, spectrum multiply, inverse)
+// or of a code spectrum run (forward only), one group of 16 points per cycle,
+// and turn the pass and group counters into per-bank addresses, crossbar
+// settings and twiddle exponents. The write side recomputes the same from the
+// counters delayed by the butterfly pipeline, since the writes are in place.
+
+module sfu_fft_seq #(
+    parameter FFT_N = 1024,
+    parameter ACC_WIDTH = 20
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire fft_frame_start,
+    input  wire fft_spec_start,
+    input  wire fft_abort,
+    output reg  fft_seq_busy,
+    output reg  fft_seq_done,
+
+    // read issue
+    output reg [15:0] fft_rd_en_s0,
+    output reg [16*($clog2(FFT_N)-4)-1:0] fft_rd_addr_s0,
+    output reg [1:0] fft_rd_rot_s0,
+    output reg [3:0] fft_rd_xor_s0,
+    output reg [4:0] fft_rd_pass_s0,
+    output reg fft_from_acc_s0,
+    output reg fft_from_code_s0,
+    output reg fft_acc_last_s0,
+    output reg fft_mult_s0,
+    output reg fft_half_s0,
+    output reg fft_inverse_s0,
+    output reg fft_halve_s0,
+    output reg fft_spec_cap_s0,
+    output reg [$clog2(FFT_N)-5:0] fft_group_s0,
+    output reg [8*($clog2(FFT_N)-1)-1:0] fft_tw_exp_s0,
+
+    // write side, one cycle ahead of the bank write
+    output reg [15:0] fft_wr_en_s6,
+    output reg [16*($clog2(FFT_N)-4)-1:0] fft_wr_addr_s6,
+    output reg [1:0] fft_wr_rot_s6,
+    output reg [3:0] fft_wr_xor_s6,
+    output reg [4:0] fft_wr_pass_s6,
+    output reg fft_wr_frame_s6
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_fft.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam GROUPS = FFT_N / 16;
+  localparam COUNT_W = GROUP_W + 1;
+  localparam TW_EXP_W = LOG2N - 1;
+  localparam [FFT_PASS_W-1:0] PASS_MULT = LOG2N;
+  localparam [FFT_PASS_W-1:0] PASS_LAST_FRAME = 2 * LOG2N;
+  localparam [FFT_PASS_W-1:0] PASS_LAST_SPEC = LOG2N - 1;
+  localparam integer GROUP_LAST = GROUPS - 1;
+  localparam integer GROUP_LAST_MULT = 2 * GROUPS - 1;
+  localparam [COUNT_W-1:0] COUNT_LAST = GROUP_LAST[COUNT_W-1:0];
+  localparam [COUNT_W-1:0] COUNT_LAST_MULT = GROUP_LAST_MULT[COUNT_W-1:0];
+  localparam WR_DELAY = FFT_LAT - 1;
+  localparam [BANKS-1:0] LOWER_BANKS = 16'h00ff;
+  localparam [BANKS-1:0] UPPER_BANKS = 16'hff00;
+  localparam [BANK_SEL_W-1:0] TOP_BANK_BIT = 4'b1000;
+
+  // Idle cycles between passes. A group reads points that the previous pass
+  // wrote up to FFT_N/32 groups later, so short transforms must wait for the
+  // butterfly pipeline to drain that far.
+  localparam integer GAP = (FFT_LAT + 1 > FFT_N / 32) ? FFT_LAT + 1 - FFT_N / 32 : 0;
+  localparam GAP_W = 4;
+  localparam [GAP_W-1:0] GAP_CYCLES = GAP[GAP_W-1:0];
+
+  // index arithmetic
+  function [FFT_PASS_W-1:0] pass_bit;
+    input [FFT_PASS_W-1:0] pass;
+    begin
+      if (pass < PASS_MULT) pass_bit = PASS_MULT - 1 - pass;
+      else if (pass == PASS_MULT) pass_bit = 3;
+      else pass_bit = pass - PASS_MULT - 1;
+    end
+  endfunction
+
+  function [FFT_PASS_W-1:0] pass_base;
+    input [FFT_PASS_W-1:0] pass;
+    reg [FFT_PASS_W-1:0] bit_pos;
+    begin
+      bit_pos   = pass_bit(pass);
+      pass_base = (bit_pos >= 3) ? bit_pos - 3 : 0;
+    end
+  endfunction
+
+  function [GROUP_W-1:0] pass_group;
+    input [FFT_PASS_W-1:0] pass;
+    input [COUNT_W-1:0] count;
+    begin
+      if (pass == PASS_MULT) pass_group = count[COUNT_W-1:1];
+      else pass_group = count[GROUP_W-1:0];
+    end
+  endfunction
+
+  // index of the group's point with all window bits zero
+  function [INDEX_W-1:0] group_index;
+    input [GROUP_W-1:0] group;
+    input [FFT_PASS_W-1:0] base;
+    integer j;
+    integer low;
+    begin
+      group_index = {INDEX_W{1'b0}};
+      low = {{(32 - FFT_PASS_W) {1'b0}}, base};
+      for (j = 0; j < INDEX_W; j = j + 1) begin
+        if (j < low) group_index[j] = group[j];
+        else if (j >= low + FFT_WINDOW_W) group_index[j] = group[j-FFT_WINDOW_W];
+      end
+    end
+  endfunction
+
+  function [BANK_SEL_W-1:0] digit_xor;
+    input [INDEX_W-1:0] index;
+    integer j;
+    begin
+      digit_xor = {BANK_SEL_W{1'b0}};
+      for (j = 0; j < INDEX_W; j = j + 1)
+      digit_xor[j%BANK_SEL_W] = digit_xor[j%BANK_SEL_W] ^ index[j];
+    end
+  endfunction
+
+  function [FFT_WINDOW_W-1:0] rotr4;
+    input [FFT_WINDOW_W-1:0] value;
+    input [1:0] amount;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [2*FFT_WINDOW_W-1:0] doubled;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      doubled = {value, value} >> amount;
+      rotr4   = doubled[FFT_WINDOW_W-1:0];
+    end
+  endfunction
+
+  // per-bank word address of a group
+  function [BANKS*BANK_AW-1:0] bank_addr;
+    input [INDEX_W-1:0] base_index;
+    input [FFT_PASS_W-1:0] base;
+    input [BANK_SEL_W-1:0] xor_mask;
+    integer b;
+    // the low digit of a point is its bank, not part of the address
+    // verilator lint_off UNUSEDSIGNAL
+    reg [INDEX_W-1:0] index;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      bank_addr = {BANKS * BANK_AW{1'b0}};
+      for (b = 0; b < BANKS; b = b + 1) begin
+        index = base_index |
+            ({{(INDEX_W - FFT_WINDOW_W) {1'b0}}, rotr4(b[3:0] ^ xor_mask, base[1:0])} << base);
+        bank_addr[b*BANK_AW+:BANK_AW] = index[INDEX_W-1:BANK_SEL_W];
+      end
+    end
+  endfunction
+
+  // Twiddle exponent of each butterfly's lower point. A forward pass takes
+  // the index bits above the pair bit in reverse order, an inverse pass the
+  // bits below it, both shifted so the exponent counts in units of W_N.
+  function [FFT_BFLY*TW_EXP_W-1:0] twiddle_exp;
+    input [INDEX_W-1:0] base_index;
+    input [FFT_PASS_W-1:0] pass;
+    integer i;
+    integer j;
+    reg [FFT_PASS_W-1:0] bit_pos;
+    reg [FFT_PASS_W-1:0] base;
+    reg [1:0] lane_rot;
+    reg [INDEX_W-1:0] index;
+    reg [INDEX_W-1:0] reversed;
+    // verilator lint_off UNUSEDSIGNAL
+    reg [INDEX_W-1:0] kept;
+    // verilator lint_on UNUSEDSIGNAL
+    reg [3:0] lane;
+    begin
+      twiddle_exp = {FFT_BFLY * TW_EXP_W{1'b0}};
+      bit_pos = pass_bit(pass);
+      base = pass_base(pass);
+      lane_rot = 2'd3 - bit_pos[1:0] + base[1:0];
+      for (i = 0; i < FFT_BFLY; i = i + 1) begin
+        lane  = i[3:0];
+        index = base_index | ({{(INDEX_W - FFT_WINDOW_W) {1'b0}}, rotr4(lane, lane_rot)} << base);
+        for (j = 0; j < INDEX_W; j = j + 1) reversed[j] = index[INDEX_W-1-j];
+        if (pass < PASS_MULT) kept = reversed << (bit_pos + 1'b1);
+        else kept = index << (PASS_MULT - bit_pos);
+        twiddle_exp[i*TW_EXP_W+:TW_EXP_W] = kept[INDEX_W-1:1];
+      end
+    end
+  endfunction
+
+  // pass and group counters
+  reg seq_run;
+  reg seq_spec;
+  reg [FFT_PASS_W-1:0] seq_pass;
+  reg [COUNT_W-1:0] seq_count;
+  reg [GAP_W-1:0] seq_gap;
+
+  wire seq_issue = seq_run && (seq_gap == {GAP_W{1'b0}});
+  wire seq_mult = (seq_pass == PASS_MULT);
+  wire seq_pass_end = seq_mult ? (seq_count == COUNT_LAST_MULT) : (seq_count == COUNT_LAST);
+  wire seq_last_pass = seq_spec ? (seq_pass == PASS_LAST_SPEC) : (seq_pass == PASS_LAST_FRAME);
+  wire seq_issue_last = seq_issue && seq_pass_end && seq_last_pass;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_run   <= 1'b0;
+      seq_spec  <= 1'b0;
+      seq_pass  <= {FFT_PASS_W{1'b0}};
+      seq_count <= {COUNT_W{1'b0}};
+      seq_gap   <= {GAP_W{1'b0}};
+    end else if (fft_abort) begin
+      seq_run <= 1'b0;
+    end else if (fft_frame_start || fft_spec_start) begin
+      seq_run   <= 1'b1;
+      seq_spec  <= fft_spec_start;
+      seq_pass  <= {FFT_PASS_W{1'b0}};
+      seq_count <= {COUNT_W{1'b0}};
+      seq_gap   <= {GAP_W{1'b0}};
+    end else if (seq_run) begin
+      if (!seq_issue) begin
+        seq_gap <= seq_gap - 1'b1;
+      end else if (seq_pass_end) begin
+        seq_count <= {COUNT_W{1'b0}};
+        seq_gap   <= GAP_CYCLES;
+        if (seq_last_pass) seq_run <= 1'b0;
+        else seq_pass <= seq_pass + 1'b1;
+      end else begin
+        seq_count <= seq_count + 1'b1;
+      end
+    end
+  end
+
+  // Read issue. The multiply pass flips the top crossbar bit for its lower
+  // half so that its eight points always reach the upper butterfly inputs.
+  // Only the low bits of the paired index bit set the rotation.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [FFT_PASS_W-1:0] rd_bit = pass_bit(seq_pass);
+  wire [FFT_PASS_W-1:0] wr_bit;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [FFT_PASS_W-1:0] rd_base = pass_base(seq_pass);
+  wire [GROUP_W-1:0] rd_group = pass_group(seq_pass, seq_count);
+  wire [INDEX_W-1:0] rd_index = group_index(rd_group, rd_base);
+  wire [BANK_SEL_W-1:0] rd_xor = digit_xor(rd_index);
+  wire [BANKS-1:0] rd_half_banks = seq_count[0] ^ rd_xor[3] ? UPPER_BANKS : LOWER_BANKS;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_rd_en_s0     <= {BANKS{1'b0}};
+      fft_rd_addr_s0   <= {BANKS * BANK_AW{1'b0}};
+      fft_rd_rot_s0    <= 2'd0;
+      fft_rd_xor_s0    <= {BANK_SEL_W{1'b0}};
+      fft_rd_pass_s0   <= {FFT_PASS_W{1'b0}};
+      fft_from_acc_s0  <= 1'b0;
+      fft_from_code_s0 <= 1'b0;
+      fft_acc_last_s0  <= 1'b0;
+      fft_mult_s0      <= 1'b0;
+      fft_half_s0      <= 1'b0;
+      fft_inverse_s0   <= 1'b0;
+      fft_halve_s0     <= 1'b0;
+      fft_spec_cap_s0  <= 1'b0;
+      fft_group_s0     <= {GROUP_W{1'b0}};
+      fft_tw_exp_s0    <= {FFT_BFLY * TW_EXP_W{1'b0}};
+    end else begin
+      fft_rd_en_s0 <= (seq_issue && !fft_abort) ? (seq_mult ? rd_half_banks : {BANKS{1'b1}}) :
+          {BANKS{1'b0}};
+      fft_rd_addr_s0 <= bank_addr(rd_index, rd_base, rd_xor);
+      fft_rd_rot_s0 <= rd_bit[1:0] + 2'd1;
+      fft_rd_xor_s0 <= rd_xor ^ ((seq_mult && !seq_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
+      fft_rd_pass_s0 <= seq_pass;
+      fft_from_acc_s0 <= seq_issue && !fft_abort && !seq_spec && (seq_pass == 0);
+      fft_from_code_s0 <= seq_issue && !fft_abort && seq_spec && (seq_pass == 0);
+      fft_acc_last_s0 <= seq_issue && !fft_abort && !seq_spec && (seq_pass == 0) && seq_pass_end;
+      fft_mult_s0 <= seq_mult;
+      fft_half_s0 <= seq_count[0];
+      fft_inverse_s0 <= seq_pass > PASS_MULT;
+      fft_halve_s0 <= seq_pass <= PASS_MULT;
+      fft_spec_cap_s0 <= seq_issue && !fft_abort && seq_spec && (seq_pass == PASS_LAST_SPEC);
+      fft_group_s0 <= rd_group;
+      fft_tw_exp_s0 <= twiddle_exp(rd_index, seq_pass);
+    end
+  end
+
+  // counters delayed to the write side
+  reg [WR_DELAY-1:0] dly_valid;
+  reg [WR_DELAY-1:0] dly_last;
+  reg [WR_DELAY-1:0] dly_spec;
+  reg [WR_DELAY*FFT_PASS_W-1:0] dly_pass;
+  reg [WR_DELAY*COUNT_W-1:0] dly_count;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dly_valid <= {WR_DELAY{1'b0}};
+      dly_last  <= {WR_DELAY{1'b0}};
+      dly_spec  <= {WR_DELAY{1'b0}};
+      dly_pass  <= {WR_DELAY * FFT_PASS_W{1'b0}};
+      dly_count <= {WR_DELAY * COUNT_W{1'b0}};
+    end else if (fft_abort) begin
+      dly_valid <= {WR_DELAY{1'b0}};
+      dly_last  <= {WR_DELAY{1'b0}};
+    end else begin
+      dly_valid <= {dly_valid[WR_DELAY-2:0], seq_issue};
+      dly_last  <= {dly_last[WR_DELAY-2:0], seq_issue_last};
+      dly_spec  <= {dly_spec[WR_DELAY-2:0], seq_spec};
+      dly_pass  <= {dly_pass[(WR_DELAY-1)*FFT_PASS_W-1:0], seq_pass};
+      dly_count <= {dly_count[(WR_DELAY-1)*COUNT_W-1:0], seq_count};
+    end
+  end
+
+  wire wr_valid = dly_valid[WR_DELAY-1];
+  wire [FFT_PASS_W-1:0] wr_pass = dly_pass[(WR_DELAY-1)*FFT_PASS_W+:FFT_PASS_W];
+  wire [COUNT_W-1:0] wr_count = dly_count[(WR_DELAY-1)*COUNT_W+:COUNT_W];
+  assign wr_bit = pass_bit(wr_pass);
+  wire [FFT_PASS_W-1:0] wr_base = pass_base(wr_pass);
+  wire [GROUP_W-1:0] wr_group = pass_group(wr_pass, wr_count);
+  wire [INDEX_W-1:0] wr_index = group_index(wr_group, wr_base);
+  wire [BANK_SEL_W-1:0] wr_xor = digit_xor(wr_index);
+  wire [BANKS-1:0] wr_half_banks = wr_count[0] ^ wr_xor[3] ? UPPER_BANKS : LOWER_BANKS;
+  wire wr_mult = (wr_pass == PASS_MULT);
+
+  // write side
+  reg seq_last_s6;
+  reg seq_last_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fft_wr_en_s6    <= {BANKS{1'b0}};
+      fft_wr_addr_s6  <= {BANKS * BANK_AW{1'b0}};
+      fft_wr_rot_s6   <= 2'd0;
+      fft_wr_xor_s6   <= {BANK_SEL_W{1'b0}};
+      fft_wr_pass_s6  <= {FFT_PASS_W{1'b0}};
+      fft_wr_frame_s6 <= 1'b0;
+      seq_last_s6     <= 1'b0;
+      seq_last_s7     <= 1'b0;
+      fft_seq_done    <= 1'b0;
+      fft_seq_busy    <= 1'b0;
+    end else begin
+      fft_wr_en_s6 <= (wr_valid && !fft_abort) ? (wr_mult ? wr_half_banks : {BANKS{1'b1}}) :
+          {BANKS{1'b0}};
+      fft_wr_addr_s6 <= bank_addr(wr_index, wr_base, wr_xor);
+      fft_wr_rot_s6 <= wr_bit[1:0] + 2'd1;
+      fft_wr_xor_s6 <= wr_xor ^ ((wr_mult && !wr_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
+      fft_wr_pass_s6 <= wr_pass;
+      fft_wr_frame_s6 <= !dly_spec[WR_DELAY-1];
+      seq_last_s6 <= dly_last[WR_DELAY-1] && !fft_abort;
+      seq_last_s7 <= seq_last_s6 && !fft_abort;
+      fft_seq_done <= seq_last_s7 && !fft_abort;
+      if (fft_frame_start || fft_spec_start) fft_seq_busy <= 1'b1;
+      else if (fft_abort || seq_last_s7) fft_seq_busy <= 1'b0;
+    end
+  end
+
+endmodule

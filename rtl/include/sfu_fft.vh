@@ -1,0 +1,44 @@
+// Correlation engine constants
+
+// butterflies and passes
+localparam FFT_BFLY = 8;
+localparam FFT_WINDOW_W = 4;
+localparam FFT_PASS_W = 5;
+localparam FFT_ROT_W = 2;
+
+// twiddles in Q2.16, so that 1.0 and -j are exact
+localparam FFT_TW_W = 18;
+localparam FFT_TW_FRAC = 16;
+localparam FFT_ROM_LOG2N = 10;
+localparam FFT_ROM_AW = FFT_ROM_LOG2N - 2;
+localparam FFT_ROM_VALUE_W = FFT_TW_FRAC + 1;
+
+// complex multiplier, data operand split into a signed high and an unsigned low part
+localparam FFT_MUL_SPLIT = 12;
+localparam FFT_MUL_HIGH_W = CIR_W - FFT_MUL_SPLIT;
+localparam FFT_PROD_W = CIR_W + 2;
+
+// code spectrum table, components of C(k) * 2^(18 - log2 N)
+localparam FFT_SPEC_W = 18;
+localparam FFT_SPEC_SHIFT = 4;
+localparam FFT_SPEC_BANKS = 4;
+
+// data format, every input component below 2^FFT_IN_TOP
+localparam FFT_WORD_W = 2 * CIR_W;
+localparam FFT_IN_TOP = 22;
+
+// butterfly pipeline, in cycles from read issue to write
+localparam FFT_RAM_STAGES = 1;
+localparam FFT_XBAR_STAGES = 1;
+localparam FFT_MUL_STAGES = 3;
+localparam FFT_ADD_STAGES = 1;
+localparam FFT_WR_STAGES = 1;
+localparam FFT_LAT = FFT_RAM_STAGES + FFT_XBAR_STAGES + FFT_MUL_STAGES + FFT_ADD_STAGES +
+    FFT_WR_STAGES;
+
+// frame control states
+localparam FFT_ST_W = 2;
+localparam [FFT_ST_W-1:0] FFT_ST_IDLE = 2'd0;
+localparam [FFT_ST_W-1:0] FFT_ST_WAIT = 2'd1;
+localparam [FFT_ST_W-1:0] FFT_ST_FRAME = 2'd2;
+localparam [FFT_ST_W-1:0] FFT_ST_SPECTRUM = 2'd3;
