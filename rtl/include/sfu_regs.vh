@@ -52,10 +52,19 @@ localparam REG_FIFO_DATA1 = 12'h0C8;
 localparam REG_FIFO_DATA2 = 12'h0CC;
 localparam REG_FIFO_DATA3 = 12'h0D0;
 
-localparam REG_RX_INFO = 12'h0E0;
 localparam REG_RX_CFO = 12'h0E4;
 
 localparam REG_CODE_BASE = 12'h400;
+
+// CONFIG_INFO
+localparam CONFIG_INFO_LOG2N_LSB = 0;
+localparam CONFIG_INFO_LOG2N_W = 8;
+localparam CONFIG_INFO_CTRL_COUNT_LSB = 8;
+localparam CONFIG_INFO_CTRL_COUNT_W = 8;
+localparam CONFIG_INFO_ACC_WIDTH_LSB = 16;
+localparam CONFIG_INFO_ACC_WIDTH_W = 8;
+localparam CONFIG_INFO_FIFO_DEPTH_LSB = 24;
+localparam CONFIG_INFO_FIFO_DEPTH_W = 8;
 
 // CTRL
 localparam CTRL_RX_ENABLE_BIT = 0;
@@ -66,6 +75,20 @@ localparam SRST_RX_BIT = 0;
 localparam SRST_TX_ABORT_BIT = 1;
 localparam SRST_FIFO_FLUSH_BIT = 2;
 localparam SRST_TRK_CLEAR_LSB = 8;
+localparam SRST_TRK_CLEAR_W = 8;
+
+// STATUS
+localparam STATUS_ACQ_STATE_LSB = 0;
+localparam STATUS_ACQ_STATE_W = 3;
+localparam STATUS_ACQ_BUSY_BIT = 3;
+localparam STATUS_FFT_BUSY_BIT = 4;
+localparam STATUS_SPECTRUM_BUSY_BIT = 5;
+localparam STATUS_FPD_BUSY_BIT = 6;
+localparam STATUS_READOUT_BUSY_BIT = 7;
+localparam STATUS_TX_PENDING_BIT = 8;
+localparam STATUS_TX_ACTIVE_BIT = 9;
+localparam STATUS_TRK_BUSY_BIT = 10;
+localparam STATUS_CODE_GUARD_BIT = 11;
 
 // IRQ_STATUS and IRQ_ENABLE
 localparam IRQ_RX_BIT = 0;
@@ -76,3 +99,105 @@ localparam IRQ_OVERFLOW_BIT = 4;
 localparam IRQ_CIR_TRUNC_BIT = 5;
 localparam IRQ_SPECTRUM_BIT = 6;
 localparam IRQ_W = 7;
+
+// FE_CFG
+localparam FE_CFG_DC_SHIFT_LSB = 0;
+localparam FE_CFG_DC_SHIFT_W = 4;
+localparam FE_CFG_GAIN_LSB = 8;
+localparam FE_CFG_GAIN_W = 8;
+
+// ACQ_CFG0
+localparam ACQ_CFG0_DET_FACTOR_LSB = 0;
+localparam ACQ_CFG0_DET_FACTOR_W = 8;
+localparam ACQ_CFG0_DET_SYMBOLS_LSB = 8;
+localparam ACQ_CFG0_DET_SYMBOLS_W = 4;
+localparam ACQ_CFG0_CFO_SYMBOLS_LSB = 12;
+localparam ACQ_CFG0_CFO_SYMBOLS_W = 4;
+localparam ACQ_CFG0_DRIFT_RATIO_LSB = 16;
+localparam ACQ_CFG0_DRIFT_RATIO_W = 16;
+
+// ACQ_CFG1
+localparam ACQ_CFG1_ACC_SYMBOLS_LSB = 0;
+localparam ACQ_CFG1_ACC_SYMBOLS_W = 11;
+localparam ACQ_CFG1_MIN_ACC_LSB = 16;
+localparam ACQ_CFG1_MIN_ACC_W = 11;
+
+// ACQ_CFG2, the guard is log2 N bits wide
+localparam ACQ_CFG2_MARKER_FRAC_LSB = 0;
+localparam ACQ_CFG2_MARKER_FRAC_W = 8;
+localparam ACQ_CFG2_GUARD_LSB = 16;
+
+// FPD_CFG, the search-back window is log2 N bits wide
+localparam FPD_CFG_NOISE_FACTOR_LSB = 0;
+localparam FPD_CFG_NOISE_FACTOR_W = 8;
+localparam FPD_CFG_PEAK_FRAC_LSB = 8;
+localparam FPD_CFG_PEAK_FRAC_W = 8;
+localparam FPD_CFG_SEARCH_BACK_LSB = 16;
+
+// ANT_DELAY
+localparam ANT_DELAY_RX_LSB = 0;
+localparam ANT_DELAY_RX_W = 16;
+localparam ANT_DELAY_TX_LSB = 16;
+localparam ANT_DELAY_TX_W = 16;
+
+// TX_CFG
+localparam TX_CFG_TURNAROUND_LSB = 0;
+localparam TX_CFG_TURNAROUND_W = 16;
+
+// RX_TAG
+localparam RX_TAG_TAG_LSB = 0;
+localparam RX_TAG_TAG_W = 8;
+
+// upper time words, bits 39:32
+localparam TIME_HI_LSB = 0;
+localparam TIME_HI_W = 8;
+
+// TIME_LOAD_LO
+localparam TIME_LOAD_LO_LSB = 7;
+localparam TIME_LOAD_LO_W = 25;
+
+// TX_REQ
+localparam TX_REQ_SYMBOLS_LSB = 0;
+localparam TX_REQ_SYMBOLS_W = 11;
+localparam TX_REQ_TAG_LSB = 16;
+localparam TX_REQ_TAG_W = 8;
+
+// tracker gains and limit
+localparam TRK_ALPHA_LSB = 0;
+localparam TRK_ALPHA_W = 16;
+localparam TRK_BETA_LSB = 0;
+localparam TRK_BETA_W = 16;
+localparam TRK_DT_LIMIT_LSB = 0;
+localparam TRK_DT_LIMIT_W = 32;
+
+// PREDICT_REQ
+localparam PREDICT_REQ_MASK_LSB = 0;
+localparam PREDICT_REQ_MASK_W = 8;
+
+// RNG_CMD
+localparam RNG_CMD_CTRL_LSB = 0;
+localparam RNG_CMD_CTRL_W = 3;
+localparam RNG_CMD_POLL_TAG_LSB = 8;
+localparam RNG_CMD_POLL_TAG_W = 8;
+localparam RNG_CMD_REPLY_TAG_LSB = 16;
+localparam RNG_CMD_REPLY_TAG_W = 8;
+localparam RNG_CMD_FINAL_TAG_LSB = 24;
+localparam RNG_CMD_FINAL_TAG_W = 8;
+
+// RNG_HI
+localparam RNG_HI_RX1_LSB = 0;
+localparam RNG_HI_RX1_W = 8;
+localparam RNG_HI_TX2_LSB = 8;
+localparam RNG_HI_TX2_W = 8;
+localparam RNG_HI_RX3_LSB = 16;
+localparam RNG_HI_RX3_W = 8;
+
+// FIFO_STATUS
+localparam FIFO_STATUS_LEVEL_LSB = 0;
+localparam FIFO_STATUS_LEVEL_W = 8;
+localparam FIFO_STATUS_EMPTY_BIT = 8;
+localparam FIFO_STATUS_FULL_BIT = 9;
+localparam FIFO_STATUS_OVERFLOW_BIT = 16;
+
+// CODE words
+localparam CODE_CHIPS_PER_WORD = 16;

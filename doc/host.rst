@@ -1,0 +1,234 @@
+Host interface
+==============
+
+The host interface (``sfu_host``) is the block's only connection to
+software. It holds the APB4 register file and the code, turns register
+writes into requests for the other units, collects their results in the
+result FIFO, drives ``irq``, and streams the CIR of each frame on the
+AXI4-Stream port. The register map itself is in :doc:`interface`. This page
+gives the timing and the rules that the map leaves open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``sfu_host``
+     - Top of the unit, wiring only
+   * - ``sfu_host_apb``
+     - Address decode, registers, code words, request pulses, command
+       register, interrupt status
+   * - ``sfu_host_fifo``
+     - Result FIFO with three push ports
+   * - ``sfu_host_readout``
+     - CIR readout with its skid buffer
+   * - ``sfu_host_checker``
+     - Bound assertions (simulation only)
+
+APB timing
+----------
+
+The decode uses ``paddr[11:2]``, so bits 1:0 are ignored. A read returns the
+register as it is in the access cycle, and a write takes effect at the clock
+edge that completes the access. For example, a write of ``CTRL`` whose access
+completes in cycle C drives ``cfg_rx_enable`` from cycle C + 1.
+
+``pready`` is low while ``rst_n`` is low and in the first cycle after it
+rises. An access phase that falls in that first cycle gets one wait state.
+A setup phase in the first cycle after reset is answered without a wait
+state, because its access phase comes one cycle later.
+
+Every request to another unit is a registered one-cycle pulse that is high
+in cycle C + 1, the cycle after the completing access cycle C:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write
+     - Pulse
+     - Value held with the pulse
+   * - ``SOFT_RESET``
+     - ``host_rx_reset``, ``host_tx_abort``, ``host_trk_clear[c]`` and the
+       internal FIFO flush, one per bit written 1
+     -
+   * - ``CODE_COMMIT``
+     - ``host_code_commit``
+     - ``host_code``
+   * - ``TIME_LOAD``
+     - ``host_tb_load``
+     - ``host_tb_load_value`` = {``TIME_LOAD_HI``, ``TIME_LOAD_LO[31:7]``}
+   * - ``RX_TAG``
+     - ``host_rx_tag_load``
+     - ``host_rx_tag_value``
+   * - ``TX_REQ``
+     - ``host_tx_req``
+     - ``host_tx_time``, ``host_tx_symbols``, ``host_tx_tag``
+
+Bits 8 + c of ``SOFT_RESET`` with c at or above ``CTRL_COUNT`` are ignored.
+A write that ends with ``pslverr`` issues no pulse.
+
+The write-1-to-clear bits (``IRQ_STATUS`` and the overflow flag in
+``FIFO_STATUS``) honour ``pstrb`` like the read/write registers, so a clear
+needs the strobe of its byte.
+
+Commands
+--------
+
+A write of ``RNG_HI`` or ``PREDICT_REQ`` loads the command register at the
+end of its setup phase, so ``host_cmd_valid`` is high from the first access
+cycle on (one cycle after the setup cycle). The access then waits with
+``pready`` low until ``rng_cmd_ready`` is high. The command is taken and the
+access completes in the same cycle, so a second command write simply waits
+in its own access phase. The command carries the ``RNG_CMD`` and
+``RNG_RX1`` to ``RNG_RX3`` registers, the ``RNG_HI`` value after the strobe
+merge, and the presentation time Tp as it stands in the setup cycle.
+
+Tp changes only on a write of ``PRES_TIME_HI``, which makes
+{``PRES_TIME_HI``, ``PRES_TIME_LO``} the new Tp. A write of ``PRES_TIME_LO``
+alone leaves Tp and every command already issued unchanged.
+
+Code guard
+----------
+
+The guard is evaluated in the access cycle of a ``CODE`` or ``CODE_COMMIT``
+write. It is the OR of ``RX_ENABLE``, ``acq_busy``, ``fft_busy``,
+``fpd_busy``, ``fft_spectrum_busy``, ``tsu_tx_pending``, ``tsu_tx_active``
+and the readout busy bit (``STATUS[7]``). ``acq_busy`` must therefore be
+high for a frame past detection or waiting for the engine, and not merely
+while the receiver searches.
+
+A request pulse in cycle C + 1 can be followed by another access phase in
+cycle C + 2 at the earliest. Each unit must raise its busy flag in the cycle
+after a ``host_code_commit`` or ``host_tx_req`` pulse, so that a code write
+right behind a commit or a TX request is refused.
+
+Interrupts
+----------
+
+Each bit of ``IRQ_STATUS`` is set at the clock edge that ends the cycle of
+its event and reads as set from the next cycle on. ``irq`` follows the
+status and enable registers in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0, 1, 2
+     - An RX, TX or tracker result entered the FIFO. A dropped result does
+       not set these bits.
+   * - 3
+     - A result with a nonzero status entered the FIFO.
+   * - 4
+     - At least one result was dropped.
+   * - 5
+     - A CIR packet was cut. The bit is set for the cycle of the event
+       that cut it.
+   * - 6
+     - ``fft_spectrum_busy`` fell.
+
+Result FIFO
+-----------
+
+The FIFO holds ``FIFO_DEPTH`` entries of 128 bits in flops. In each cycle we
+first apply a flush, then a pop, then the pushes in the order RX, TX,
+tracker. A result is accepted when the slots free after the flush and the
+pop exceed the number of results ahead of it in that order. For example,
+with one slot free and all three producers pushing, the RX result is kept
+and the TX and tracker results are dropped.
+
+A read of ``FIFO_DATA3`` pops in the cycle its access completes. The new
+level shows in ``FIFO_STATUS`` from the next cycle. A full FIFO that is
+popped and pushed once in one cycle stays full and drops nothing.
+
+The flush is the pulse in cycle C + 1 after the ``SOFT_RESET`` write. It
+empties the FIFO and clears the overflow flag, and the results pushed in
+that same cycle are kept. The overflow flag follows the interrupt rule: a
+drop in the cycle of a write-1 clear leaves it set.
+
+CIR readout
+-----------
+
+An RX result with ``tsu_rx_result_cir`` high, while ``CIR_CAPTURE`` is set,
+starts a packet. We sample ``fft_cir_scale`` and ``fft_cir_sat`` in that
+cycle, so the engine must hold them until the RX result. The start goes into
+a one-entry slot and the packet begins once the previous packet has left
+the readout's beat source. ``host_readout_busy`` is high from the cycle
+after the start. An RX result that finds the slot still occupied starts no
+packet. That only happens when a whole frame passes while the stream is
+stalled.
+
+The header and data beats follow :doc:`interface`. Each component is
+rounded as r = (x + 128) >> 8 with an arithmetic shift, and values from
+0x7FFF80 upwards saturate to 0x7FFF.
+
+.. list-table::
+   :header-rows: 1
+
+   * - CIR component x
+     - Rounded
+   * - 0x7FFFFF, 0x7FFF80
+     - 0x7FFF
+   * - 0x7FFF7F
+     - 0x7FFF
+   * - 0x000080
+     - 0x0001
+   * - 0x00007F
+     - 0x0000
+   * - 0xFFFF80 (-128)
+     - 0x0000
+   * - 0xFFFF7F (-129)
+     - 0xFFFF
+   * - 0x800000
+     - 0x8000
+
+We read one group of 16 samples at a time, and only when the beat buffer is
+empty and no read is in flight, so a group of eight beats takes eleven
+cycles. With ``tready`` always high, a packet at N = 1,024 takes about 710
+cycles, and ``host_readout_busy`` falls in the cycle after the last group
+returns, nine cycles before the last beat is accepted. Beats pass through a
+skid buffer, so ``tready`` reaches only the output register and the skid
+register.
+
+A packet is cut when ``fft_mem_request``, ``fft_busy`` or ``host_rx_reset``
+is high while ``host_readout_busy`` is high. The engine starts a frame only
+while ``host_readout_busy`` is low, so ``fft_busy`` cuts a packet only when
+the engine took the memory in the few cycles between the detector's release
+and the RX result. The CIR is then being overwritten, and the packet must
+not carry it. In that cycle ``host_cir_rd_en`` is already
+low, and ``host_readout_busy`` is low from the next cycle. Data in flight
+and in the beat buffer is dropped. The beat on the bus, if ``tready`` holds
+it, is still sent. Any later beat is replaced by the truncation beat, which
+follows it directly. A packet whose header has not been sent yet still sends
+its header first. A request that comes after the last group has returned
+does not cut the packet, because its data is already in the readout. A
+packet that starts while a request is already high or the engine is busy is
+cut at once and consists of its header and the truncation beat.
+
+``STATUS[7]`` is high from the start of a packet until its last beat is
+accepted, and it is one of the code guard's sources.
+
+Verification
+------------
+
+The unit testbench in ``dv/unit/host`` drives the unit alone with an APB
+driver class, stub producers for the three result ports, a CIR memory that
+answers exactly CIR_RD_LAT cycles after a read and a stream sink with random
+``tready``. Its FIFO and interrupt model is written from the register map and
+this page, not from the RTL, and checks every read of ``FIFO_STATUS``,
+``FIFO_DATA0`` to ``FIFO_DATA3`` and ``IRQ_STATUS`` as well as ``irq`` in
+every cycle. It covers reset values, read/write, write-only and
+write-1-to-clear behaviour, every ``pslverr`` case, byte strobes, each code
+guard source, request pulse timing, commands against a stalling ranging unit,
+FIFO pushes, pops, overflow and flush with their same-cycle cases, interrupt
+set against clear, full and truncated packets at random backpressure, a
+queued packet, a reset in mid-traffic and an access in the first cycle after
+reset. The bound checker ``sfu_host_checker`` asserts the APB and
+AXI4-Stream rules, the command handshake, the FIFO level bounds and the
+release of the CIR memory. The testbench prints PASS or FAIL and exits
+non-zero on a failure. It runs at the default build and at N = 256 with one
+controller and a FIFO of four entries, also from a random initial state.
+
+``dv/scripts/check_regs.py`` compares ``sw/sfu_regs.h`` with
+``rtl/include/sfu_regs.vh`` and fails on any offset, field position, width
+or mask that differs.

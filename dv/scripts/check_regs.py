@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+"""Checks that the C register header agrees with the RTL register include."""
+
+import argparse
+import re
+import sys
+
+# Fields whose width is log2 N, which only the C header can name
+LOG2N_FIELDS = ("ACQ_CFG2_GUARD", "FPD_CFG_SEARCH_BACK")
+
+
+def verilog_value(text):
+    text = text.strip().replace("_", "")
+    sized = re.fullmatch(r"(\d+)'([hdb])([0-9a-fA-F]+)", text)
+    if sized:
+        base = {"h": 16, "d": 10, "b": 2}[sized.group(2)]
+        return int(sized.group(3), base)
+    return int(text, 10)
+
+
+def read_include(path):
+    values = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("//", 1)[0].strip()
+            if not line:
+                continue
+            match = re.fullmatch(r"localparam\s+(\w+)\s*=\s*([^;]+);", line)
+            if not match:
+                sys.exit(f"{path}:{number}: cannot read '{line}'")
+            values[match.group(1)] = verilog_value(match.group(2))
+    return values
+
+
+def read_header(path):
+    macros = {}
+    with open(path) as handle:
+        text = re.sub(r"/\*.*?\*/", "", handle.read(), flags=re.S)
+    for line in text.splitlines():
+        match = re.match(r"\s*#define\s+(\w+)(\([^)]*\))?\s*(.*)", line)
+        if match and not match.group(2):
+            macros[match.group(1)] = match.group(3).strip()
+    return macros
+
+
+def evaluate(name, macros, log2n, depth=0):
+    if name == "SFU_LOG2N":
+        return log2n
+    if depth > 20:
+        raise ValueError(f"{name}: macros nest too deep")
+    text = macros[name]
+
+    def expand(match):
+        word = match.group(0)
+        if word in macros or word == "SFU_LOG2N":
+            return str(evaluate(word, macros, log2n, depth + 1))
+        raise ValueError(f"{name}: unknown name {word}")
+
+    text = re.sub(r"\b(0x[0-9a-fA-F]+|\d+)[uU]\b", r"\1", text)
+    text = re.sub(r"(?<![0-9A-Za-z_])[A-Za-z_]\w*", expand, text)
+    if not re.fullmatch(r"[0-9xXa-fA-F()+\-*<> ~|&]*", text):
+        raise ValueError(f"{name}: cannot evaluate '{macros[name]}'")
+    return eval(text, {"__builtins__": {}}) & 0xFFFFFFFF
+
+
+def c_name(name):
+    return name if name.startswith("SFU_") else "SFU_" + name
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--include", default="rtl/include/sfu_regs.vh")
+    parser.add_argument("--header", default="sw/sfu_regs.h")
+    parser.add_argument("--log2n", type=int, default=10)
+    args = parser.parse_args()
+
+    include = read_include(args.include)
+    macros = read_header(args.header)
+    problems = []
+    checked = set()
+
+    # every RTL constant, same value
+    for name, value in include.items():
+        macro = c_name(name)
+        checked.add(macro)
+        if macro not in macros:
+            problems.append(f"{macro} missing from the header")
+        elif evaluate(macro, macros, args.log2n) != value:
+            problems.append(f"{macro} is {macros[macro]}, the RTL has {value}")
+
+    # every field mask from its position and width
+    fields = {}
+    for name, value in include.items():
+        if name.endswith("_BIT"):
+            fields[name[:-4]] = (value, 1)
+        elif name.endswith("_LSB"):
+            base = name[:-4]
+            if base + "_W" in include:
+                fields[base] = (value, include[base + "_W"])
+            elif base in LOG2N_FIELDS:
+                fields[base] = (value, args.log2n)
+                checked.add(f"SFU_{base}_W")
+                if evaluate(f"SFU_{base}_W", macros, args.log2n) != args.log2n:
+                    problems.append(f"SFU_{base}_W is not log2 N")
+    for base, (lsb, width) in fields.items():
+        macro = f"SFU_{base}_MASK"
+        checked.add(macro)
+        want = ((1 << width) - 1) << lsb
+        if macro not in macros:
+            problems.append(f"{macro} missing from the header")
+        elif evaluate(macro, macros, args.log2n) != want:
+            problems.append(f"{macro} is {macros[macro]}, expected 0x{want:08X}")
+
+    # nothing in the header that the RTL does not know
+    for macro in macros:
+        if macro in checked or macro in ("SFU_REGS_H", "SFU_LOG2N"):
+            continue
+        problems.append(f"{macro} has no counterpart in the RTL include")
+
+    for problem in problems:
+        print(problem)
+    if problems:
+        print(f"FAIL check_regs: {len(problems)} disagreements")
+        sys.exit(1)
+    print(f"PASS check_regs: {len(checked)} names agree")
+
+
+if __name__ == "__main__":
+    main()

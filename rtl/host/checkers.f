@@ -1,0 +1,1 @@
+rtl/host/sfu_host_checker.sv

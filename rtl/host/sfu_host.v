@@ -1,0 +1,293 @@
+// Host interface: APB4 registers, code, result FIFO, interrupts and the
+// AXI4-Stream CIR readout.
+
+module sfu_host #(
+    parameter FFT_N = 1024,
+    parameter CTRL_COUNT = 8,
+    parameter ACC_WIDTH = 20,
+    parameter FIFO_DEPTH = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4
+    input wire psel,
+    input wire penable,
+    input wire pwrite,
+    input wire [11:0] paddr,
+    input wire [31:0] pwdata,
+    input wire [3:0] pstrb,
+    // protection attributes carry no meaning here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [2:0] pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [31:0] prdata,
+    output wire pready,
+    output wire pslverr,
+
+    // AXI4-Stream CIR readout
+    output wire m_axis_tvalid,
+    input wire m_axis_tready,
+    output wire [63:0] m_axis_tdata,
+    output wire m_axis_tlast,
+    output wire [1:0] m_axis_tuser,
+
+    output wire irq,
+
+    // time and carrier
+    input wire [39:0] sys_time,
+    input wire [27:0] fe_nco_word,
+
+    // configuration
+    output wire cfg_rx_enable,
+    output wire cfg_cir_capture,
+    output wire [3:0] cfg_dc_shift,
+    output wire [7:0] cfg_gain,
+    output wire [7:0] cfg_det_factor,
+    output wire [3:0] cfg_det_symbols,
+    output wire [3:0] cfg_cfo_symbols,
+    output wire [15:0] cfg_drift_ratio,
+    output wire [10:0] cfg_acc_symbols,
+    output wire [10:0] cfg_min_acc,
+    output wire [7:0] cfg_marker_frac,
+    output wire [$clog2(FFT_N)-1:0] cfg_guard,
+    output wire [7:0] cfg_noise_factor,
+    output wire [7:0] cfg_peak_frac,
+    output wire [$clog2(FFT_N)-1:0] cfg_search_back,
+    output wire [15:0] cfg_ant_delay_rx,
+    output wire [15:0] cfg_ant_delay_tx,
+    output wire [15:0] cfg_turnaround,
+    output wire [15:0] cfg_trk_alpha,
+    output wire [15:0] cfg_trk_beta,
+    output wire [31:0] cfg_trk_dt_limit,
+
+    // code and requests
+    output wire [FFT_N/2-1:0] host_code,
+    output wire host_code_commit,
+    output wire host_rx_reset,
+    output wire host_tx_abort,
+    output wire [CTRL_COUNT-1:0] host_trk_clear,
+    output wire host_tb_load,
+    output wire [32:0] host_tb_load_value,
+    output wire host_rx_tag_load,
+    output wire [7:0] host_rx_tag_value,
+    output wire host_tx_req,
+    output wire [39:0] host_tx_time,
+    output wire [10:0] host_tx_symbols,
+    output wire [7:0] host_tx_tag,
+
+    // command stream to ranging
+    output wire host_cmd_valid,
+    input wire rng_cmd_ready,
+    output wire host_cmd_type,
+    output wire [2:0] host_cmd_ctrl,
+    output wire [CTRL_COUNT-1:0] host_cmd_mask,
+    output wire [7:0] host_cmd_poll_tag,
+    output wire [7:0] host_cmd_reply_tag,
+    output wire [7:0] host_cmd_final_tag,
+    output wire [39:0] host_cmd_rx1,
+    output wire [39:0] host_cmd_tx2,
+    output wire [39:0] host_cmd_rx3,
+    output wire [39:0] host_cmd_tp,
+
+    // unit status
+    input wire [2:0] acq_state,
+    input wire acq_busy,
+    input wire fft_busy,
+    input wire fft_spectrum_busy,
+    input wire fft_mem_request,
+    input wire [4:0] fft_cir_scale,
+    input wire fft_cir_sat,
+    input wire fpd_busy,
+    input wire tsu_tx_pending,
+    input wire tsu_tx_active,
+    input wire trk_busy,
+
+    // results
+    input wire tsu_rx_result_valid,
+    input wire tsu_rx_result_cir,
+    input wire [127:0] tsu_rx_result_entry,
+    input wire tsu_tx_result_valid,
+    input wire [127:0] tsu_tx_result_entry,
+    input wire trk_result_valid,
+    input wire [127:0] trk_result_entry,
+
+    // CIR memory
+    output wire host_readout_busy,
+    output wire host_cir_rd_en,
+    output wire [$clog2(FFT_N)-5:0] host_cir_rd_group,
+    input wire [767:0] cir_rd_data
+);
+
+  // the shared includes hold constants for every unit
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  wire [ENTRY_W-1:0] host_fifo_head;
+  wire [7:0] host_fifo_level;
+  wire host_fifo_empty;
+  wire host_fifo_full;
+  wire host_fifo_overflow;
+  wire host_fifo_pop;
+  wire host_fifo_flush;
+  wire host_fifo_overflow_clear;
+  wire host_fifo_accept_rx;
+  wire host_fifo_accept_tx;
+  wire host_fifo_accept_trk;
+  wire host_fifo_accept_error;
+  wire host_fifo_drop;
+  wire host_rdo_active;
+  wire host_rdo_truncated;
+
+  // a result with a nonzero status that found a slot
+  assign host_fifo_accept_error =
+      (host_fifo_accept_rx && (tsu_rx_result_entry[ENTRY_STATUS_LSB+:RES_STATUS_W] != ST_OK)) ||
+      (host_fifo_accept_tx && (tsu_tx_result_entry[ENTRY_STATUS_LSB+:RES_STATUS_W] != ST_OK)) ||
+      (host_fifo_accept_trk && (trk_result_entry[ENTRY_STATUS_LSB+:RES_STATUS_W] != ST_OK));
+
+  sfu_host_apb #(
+      .FFT_N(FFT_N),
+      .CTRL_COUNT(CTRL_COUNT),
+      .ACC_WIDTH(ACC_WIDTH),
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .sys_time(sys_time),
+      .fe_nco_word(fe_nco_word),
+      .acq_state(acq_state),
+      .acq_busy(acq_busy),
+      .fft_busy(fft_busy),
+      .fft_spectrum_busy(fft_spectrum_busy),
+      .fpd_busy(fpd_busy),
+      .tsu_tx_pending(tsu_tx_pending),
+      .tsu_tx_active(tsu_tx_active),
+      .trk_busy(trk_busy),
+      .host_rdo_active(host_rdo_active),
+      .host_fifo_accept_rx(host_fifo_accept_rx),
+      .host_fifo_accept_tx(host_fifo_accept_tx),
+      .host_fifo_accept_trk(host_fifo_accept_trk),
+      .host_fifo_accept_error(host_fifo_accept_error),
+      .host_fifo_drop(host_fifo_drop),
+      .host_rdo_truncated(host_rdo_truncated),
+      .irq(irq),
+      .host_fifo_head(host_fifo_head),
+      .host_fifo_level(host_fifo_level),
+      .host_fifo_empty(host_fifo_empty),
+      .host_fifo_full(host_fifo_full),
+      .host_fifo_overflow(host_fifo_overflow),
+      .host_fifo_pop(host_fifo_pop),
+      .host_fifo_flush(host_fifo_flush),
+      .host_fifo_overflow_clear(host_fifo_overflow_clear),
+      .cfg_rx_enable(cfg_rx_enable),
+      .cfg_cir_capture(cfg_cir_capture),
+      .cfg_dc_shift(cfg_dc_shift),
+      .cfg_gain(cfg_gain),
+      .cfg_det_factor(cfg_det_factor),
+      .cfg_det_symbols(cfg_det_symbols),
+      .cfg_cfo_symbols(cfg_cfo_symbols),
+      .cfg_drift_ratio(cfg_drift_ratio),
+      .cfg_acc_symbols(cfg_acc_symbols),
+      .cfg_min_acc(cfg_min_acc),
+      .cfg_marker_frac(cfg_marker_frac),
+      .cfg_guard(cfg_guard),
+      .cfg_noise_factor(cfg_noise_factor),
+      .cfg_peak_frac(cfg_peak_frac),
+      .cfg_search_back(cfg_search_back),
+      .cfg_ant_delay_rx(cfg_ant_delay_rx),
+      .cfg_ant_delay_tx(cfg_ant_delay_tx),
+      .cfg_turnaround(cfg_turnaround),
+      .cfg_trk_alpha(cfg_trk_alpha),
+      .cfg_trk_beta(cfg_trk_beta),
+      .cfg_trk_dt_limit(cfg_trk_dt_limit),
+      .host_code(host_code),
+      .host_code_commit(host_code_commit),
+      .host_rx_reset(host_rx_reset),
+      .host_tx_abort(host_tx_abort),
+      .host_trk_clear(host_trk_clear),
+      .host_tb_load(host_tb_load),
+      .host_tb_load_value(host_tb_load_value),
+      .host_rx_tag_load(host_rx_tag_load),
+      .host_rx_tag_value(host_rx_tag_value),
+      .host_tx_req(host_tx_req),
+      .host_tx_time(host_tx_time),
+      .host_tx_symbols(host_tx_symbols),
+      .host_tx_tag(host_tx_tag),
+      .host_cmd_valid(host_cmd_valid),
+      .rng_cmd_ready(rng_cmd_ready),
+      .host_cmd_type(host_cmd_type),
+      .host_cmd_ctrl(host_cmd_ctrl),
+      .host_cmd_mask(host_cmd_mask),
+      .host_cmd_poll_tag(host_cmd_poll_tag),
+      .host_cmd_reply_tag(host_cmd_reply_tag),
+      .host_cmd_final_tag(host_cmd_final_tag),
+      .host_cmd_rx1(host_cmd_rx1),
+      .host_cmd_tx2(host_cmd_tx2),
+      .host_cmd_rx3(host_cmd_rx3),
+      .host_cmd_tp(host_cmd_tp)
+  );
+
+  sfu_host_fifo #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .host_fifo_push_rx(tsu_rx_result_valid),
+      .host_fifo_entry_rx(tsu_rx_result_entry),
+      .host_fifo_push_tx(tsu_tx_result_valid),
+      .host_fifo_entry_tx(tsu_tx_result_entry),
+      .host_fifo_push_trk(trk_result_valid),
+      .host_fifo_entry_trk(trk_result_entry),
+      .host_fifo_pop(host_fifo_pop),
+      .host_fifo_flush(host_fifo_flush),
+      .host_fifo_overflow_clear(host_fifo_overflow_clear),
+      .host_fifo_head(host_fifo_head),
+      .host_fifo_level(host_fifo_level),
+      .host_fifo_empty(host_fifo_empty),
+      .host_fifo_full(host_fifo_full),
+      .host_fifo_overflow(host_fifo_overflow),
+      .host_fifo_accept_rx(host_fifo_accept_rx),
+      .host_fifo_accept_tx(host_fifo_accept_tx),
+      .host_fifo_accept_trk(host_fifo_accept_trk),
+      .host_fifo_drop(host_fifo_drop)
+  );
+
+  sfu_host_readout #(
+      .FFT_N(FFT_N)
+  ) u_readout (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_cir_capture(cfg_cir_capture),
+      .host_rx_reset(host_rx_reset),
+      .tsu_rx_result_valid(tsu_rx_result_valid),
+      .tsu_rx_result_cir(tsu_rx_result_cir),
+      .tsu_rx_result_tag(tsu_rx_result_entry[ENTRY_TAG_LSB+:TAG_W]),
+      .tsu_rx_result_status(tsu_rx_result_entry[ENTRY_STATUS_LSB+:RES_STATUS_W]),
+      .fft_cir_scale(fft_cir_scale),
+      .fft_cir_sat(fft_cir_sat),
+      .fft_mem_request(fft_mem_request),
+      .fft_busy(fft_busy),
+      .host_readout_busy(host_readout_busy),
+      .host_cir_rd_en(host_cir_rd_en),
+      .host_cir_rd_group(host_cir_rd_group),
+      .cir_rd_data(cir_rd_data),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .host_rdo_active(host_rdo_active),
+      .host_rdo_truncated(host_rdo_truncated)
+  );
+
+endmodule

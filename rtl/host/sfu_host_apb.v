@@ -1,0 +1,693 @@
+// APB4 register file of the host interface.
+// We decode each access phase combinationally: reads return the register
+// value in the access cycle, and writes, pulses and errors take effect at the
+// edge that completes it. A write of RNG_HI or PREDICT_REQ loads the command
+// register from its setup phase on, and the access waits until the ranging
+// unit takes the command, so the two handshakes complete in one cycle.
+
+module sfu_host_apb #(
+    parameter FFT_N = 1024,
+    parameter CTRL_COUNT = 8,
+    parameter ACC_WIDTH = 20,
+    parameter FIFO_DEPTH = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // APB4
+    input wire psel,
+    input wire penable,
+    input wire pwrite,
+    // registers are word aligned, so the byte offset within a word is ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [11:0] paddr,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [31:0] pwdata,
+    input wire [3:0] pstrb,
+    output reg [31:0] prdata,
+    output wire pready,
+    output wire pslverr,
+
+    // status
+    input wire [39:0] sys_time,
+    input wire [27:0] fe_nco_word,
+    input wire [2:0] acq_state,
+    input wire acq_busy,
+    input wire fft_busy,
+    input wire fft_spectrum_busy,
+    input wire fpd_busy,
+    input wire tsu_tx_pending,
+    input wire tsu_tx_active,
+    input wire trk_busy,
+    input wire host_rdo_active,
+
+    // interrupt events
+    input  wire host_fifo_accept_rx,
+    input  wire host_fifo_accept_tx,
+    input  wire host_fifo_accept_trk,
+    input  wire host_fifo_accept_error,
+    input  wire host_fifo_drop,
+    input  wire host_rdo_truncated,
+    output wire irq,
+
+    // result FIFO
+    input wire [127:0] host_fifo_head,
+    input wire [7:0] host_fifo_level,
+    input wire host_fifo_empty,
+    input wire host_fifo_full,
+    input wire host_fifo_overflow,
+    output wire host_fifo_pop,
+    output reg host_fifo_flush,
+    output wire host_fifo_overflow_clear,
+
+    // configuration
+    output wire cfg_rx_enable,
+    output wire cfg_cir_capture,
+    output reg [3:0] cfg_dc_shift,
+    output reg [7:0] cfg_gain,
+    output reg [7:0] cfg_det_factor,
+    output reg [3:0] cfg_det_symbols,
+    output reg [3:0] cfg_cfo_symbols,
+    output reg [15:0] cfg_drift_ratio,
+    output reg [10:0] cfg_acc_symbols,
+    output reg [10:0] cfg_min_acc,
+    output reg [7:0] cfg_marker_frac,
+    output reg [$clog2(FFT_N)-1:0] cfg_guard,
+    output reg [7:0] cfg_noise_factor,
+    output reg [7:0] cfg_peak_frac,
+    output reg [$clog2(FFT_N)-1:0] cfg_search_back,
+    output reg [15:0] cfg_ant_delay_rx,
+    output reg [15:0] cfg_ant_delay_tx,
+    output reg [15:0] cfg_turnaround,
+    output reg [15:0] cfg_trk_alpha,
+    output reg [15:0] cfg_trk_beta,
+    output reg [31:0] cfg_trk_dt_limit,
+
+    // code and requests
+    output reg [FFT_N/2-1:0] host_code,
+    output reg host_code_commit,
+    output reg host_rx_reset,
+    output reg host_tx_abort,
+    output reg [CTRL_COUNT-1:0] host_trk_clear,
+    output reg host_tb_load,
+    output wire [32:0] host_tb_load_value,
+    output reg host_rx_tag_load,
+    output wire [7:0] host_rx_tag_value,
+    output reg host_tx_req,
+    output wire [39:0] host_tx_time,
+    output reg [10:0] host_tx_symbols,
+    output reg [7:0] host_tx_tag,
+
+    // command stream to ranging
+    output reg host_cmd_valid,
+    input wire rng_cmd_ready,
+    output reg host_cmd_type,
+    output reg [2:0] host_cmd_ctrl,
+    output reg [CTRL_COUNT-1:0] host_cmd_mask,
+    output reg [7:0] host_cmd_poll_tag,
+    output reg [7:0] host_cmd_reply_tag,
+    output reg [7:0] host_cmd_final_tag,
+    output reg [39:0] host_cmd_rx1,
+    output reg [39:0] host_cmd_tx2,
+    output reg [39:0] host_cmd_rx3,
+    output reg [39:0] host_cmd_tp
+);
+
+  // the shared includes hold constants for every unit
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_regs.vh"
+  `include "sfu_host.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam WORD_ADDR_W = APB_ADDR_W - 2;
+  localparam integer EIGHTH_N_VALUE = FFT_N / 8;
+  localparam [INDEX_W-1:0] EIGHTH_N = EIGHTH_N_VALUE[INDEX_W-1:0];
+  localparam integer LOG2N_VALUE = LOG2N;
+  localparam integer CTRL_COUNT_VALUE = CTRL_COUNT;
+  localparam integer ACC_WIDTH_VALUE = ACC_WIDTH;
+  localparam integer FIFO_DEPTH_VALUE = FIFO_DEPTH;
+  localparam [7:0] INFO_LOG2N = LOG2N_VALUE[7:0];
+  localparam [7:0] INFO_CTRL_COUNT = CTRL_COUNT_VALUE[7:0];
+  localparam [7:0] INFO_ACC_WIDTH = ACC_WIDTH_VALUE[7:0];
+  localparam [7:0] INFO_FIFO_DEPTH = FIFO_DEPTH_VALUE[7:0];
+  localparam [APB_ADDR_W-1:0] CODE_PAGE_VALUE = REG_CODE_BASE >> (CODE_INDEX_W + 2);
+  localparam [WORD_ADDR_W-CODE_INDEX_W-1:0] CODE_PAGE = CODE_PAGE_VALUE[WORD_ADDR_W-CODE_INDEX_W-1:0];
+
+  // access phase
+  reg host_apb_live;
+  wire [WORD_ADDR_W-1:0] host_apb_word;
+  wire host_apb_access;
+  wire host_apb_error;
+  wire host_apb_commit;
+  wire host_apb_commit_write;
+  wire host_apb_commit_read;
+  wire [APB_DATA_W-1:0] host_apb_mask;
+
+  // decode
+  reg host_apb_mapped;
+  reg host_apb_read_only;
+  wire host_apb_code_hit;
+  wire [CODE_INDEX_W-1:0] host_apb_code_index;
+  wire host_apb_command_hit;
+  wire host_apb_hit_ctrl;
+  wire host_apb_hit_soft_reset;
+  wire host_apb_hit_irq_status;
+  wire host_apb_hit_irq_enable;
+  wire host_apb_hit_fe_cfg;
+  wire host_apb_hit_acq_cfg0;
+  wire host_apb_hit_acq_cfg1;
+  wire host_apb_hit_acq_cfg2;
+  wire host_apb_hit_fpd_cfg;
+  wire host_apb_hit_ant_delay;
+  wire host_apb_hit_tx_cfg;
+  wire host_apb_hit_rx_tag;
+  wire host_apb_hit_code_commit;
+  wire host_apb_hit_time_load_lo;
+  wire host_apb_hit_time_load_hi;
+  wire host_apb_hit_time_load;
+  wire host_apb_hit_time_snap_lo;
+  wire host_apb_hit_tx_time_lo;
+  wire host_apb_hit_tx_time_hi;
+  wire host_apb_hit_tx_req;
+  wire host_apb_hit_trk_alpha;
+  wire host_apb_hit_trk_beta;
+  wire host_apb_hit_trk_dt_limit;
+  wire host_apb_hit_pres_time_lo;
+  wire host_apb_hit_pres_time_hi;
+  wire host_apb_hit_predict_req;
+  wire host_apb_hit_rng_cmd;
+  wire host_apb_hit_rng_rx1;
+  wire host_apb_hit_rng_tx2;
+  wire host_apb_hit_rng_rx3;
+  wire host_apb_hit_rng_hi;
+  wire host_apb_hit_fifo_status;
+  wire host_apb_hit_fifo_data3;
+
+  // stored fields without an output of their own
+  reg [1:0] host_reg_ctrl;
+  reg [IRQ_W-1:0] host_reg_irq_status;
+  reg [IRQ_W-1:0] host_reg_irq_enable;
+  reg [7:0] host_reg_rx_tag;
+  reg [TIME_LOAD_LO_W-1:0] host_reg_time_load_lo;
+  reg [TIME_HI_W-1:0] host_reg_time_load_hi;
+  reg [TIME_HI_W-1:0] host_reg_time_snap_hi;
+  reg [31:0] host_reg_tx_time_lo;
+  reg [TIME_HI_W-1:0] host_reg_tx_time_hi;
+  reg [31:0] host_reg_pres_time_lo;
+  reg [TIME_HI_W-1:0] host_reg_pres_time_hi;
+  reg [TIME_W-1:0] host_reg_tp;
+  reg [RNG_CMD_CTRL_W-1:0] host_reg_rng_ctrl;
+  reg [3*TAG_W-1:0] host_reg_rng_tags;
+  reg [31:0] host_reg_rng_rx1;
+  reg [31:0] host_reg_rng_tx2;
+  reg [31:0] host_reg_rng_rx3;
+  reg [23:0] host_reg_rng_hi;
+  reg host_reg_spectrum_busy;
+
+  // register images as read
+  wire [31:0] host_val_config_info;
+  wire [31:0] host_val_ctrl;
+  wire [31:0] host_val_status;
+  wire [31:0] host_val_irq_status;
+  wire [31:0] host_val_irq_enable;
+  wire [31:0] host_val_fe_cfg;
+  wire [31:0] host_val_acq_cfg0;
+  wire [31:0] host_val_acq_cfg1;
+  wire [31:0] host_val_acq_cfg2;
+  wire [31:0] host_val_fpd_cfg;
+  wire [31:0] host_val_ant_delay;
+  wire [31:0] host_val_tx_cfg;
+  wire [31:0] host_val_rx_tag;
+  wire [31:0] host_val_time_load_lo;
+  wire [31:0] host_val_time_load_hi;
+  wire [31:0] host_val_time_snap_hi;
+  wire [31:0] host_val_tx_time_hi;
+  wire [31:0] host_val_trk_alpha;
+  wire [31:0] host_val_trk_beta;
+  wire [31:0] host_val_pres_time_hi;
+  wire [31:0] host_val_rng_cmd;
+  wire [31:0] host_val_rng_hi;
+  wire [31:0] host_val_fifo_status;
+  wire [31:0] host_val_rx_cfo;
+  wire [31:0] host_val_code;
+
+  // write data merged into the addressed register
+  wire [31:0] host_apb_merged;
+
+  wire host_code_guard;
+  wire [IRQ_W-1:0] host_irq_set;
+  wire [IRQ_W-1:0] host_irq_clear;
+  wire host_cmd_load;
+  wire host_cmd_taken;
+
+  genvar word;
+
+  // live one cycle after reset, so pready stays low until then
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_apb_live <= 1'b0;
+    end else begin
+      host_apb_live <= 1'b1;
+    end
+  end
+
+  // access phase
+  assign host_apb_word = paddr[APB_ADDR_W-1:2];
+  assign host_apb_access = psel & penable;
+  assign host_apb_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+
+  // address decode
+  assign host_apb_hit_ctrl = (host_apb_word == REG_CTRL[APB_ADDR_W-1:2]);
+  assign host_apb_hit_soft_reset = (host_apb_word == REG_SOFT_RESET[APB_ADDR_W-1:2]);
+  assign host_apb_hit_irq_status = (host_apb_word == REG_IRQ_STATUS[APB_ADDR_W-1:2]);
+  assign host_apb_hit_irq_enable = (host_apb_word == REG_IRQ_ENABLE[APB_ADDR_W-1:2]);
+  assign host_apb_hit_fe_cfg = (host_apb_word == REG_FE_CFG[APB_ADDR_W-1:2]);
+  assign host_apb_hit_acq_cfg0 = (host_apb_word == REG_ACQ_CFG0[APB_ADDR_W-1:2]);
+  assign host_apb_hit_acq_cfg1 = (host_apb_word == REG_ACQ_CFG1[APB_ADDR_W-1:2]);
+  assign host_apb_hit_acq_cfg2 = (host_apb_word == REG_ACQ_CFG2[APB_ADDR_W-1:2]);
+  assign host_apb_hit_fpd_cfg = (host_apb_word == REG_FPD_CFG[APB_ADDR_W-1:2]);
+  assign host_apb_hit_ant_delay = (host_apb_word == REG_ANT_DELAY[APB_ADDR_W-1:2]);
+  assign host_apb_hit_tx_cfg = (host_apb_word == REG_TX_CFG[APB_ADDR_W-1:2]);
+  assign host_apb_hit_rx_tag = (host_apb_word == REG_RX_TAG[APB_ADDR_W-1:2]);
+  assign host_apb_hit_code_commit = (host_apb_word == REG_CODE_COMMIT[APB_ADDR_W-1:2]);
+  assign host_apb_hit_time_load_lo = (host_apb_word == REG_TIME_LOAD_LO[APB_ADDR_W-1:2]);
+  assign host_apb_hit_time_load_hi = (host_apb_word == REG_TIME_LOAD_HI[APB_ADDR_W-1:2]);
+  assign host_apb_hit_time_load = (host_apb_word == REG_TIME_LOAD[APB_ADDR_W-1:2]);
+  assign host_apb_hit_time_snap_lo = (host_apb_word == REG_TIME_SNAP_LO[APB_ADDR_W-1:2]);
+  assign host_apb_hit_tx_time_lo = (host_apb_word == REG_TX_TIME_LO[APB_ADDR_W-1:2]);
+  assign host_apb_hit_tx_time_hi = (host_apb_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);
+  assign host_apb_hit_tx_req = (host_apb_word == REG_TX_REQ[APB_ADDR_W-1:2]);
+  assign host_apb_hit_trk_alpha = (host_apb_word == REG_TRK_ALPHA[APB_ADDR_W-1:2]);
+  assign host_apb_hit_trk_beta = (host_apb_word == REG_TRK_BETA[APB_ADDR_W-1:2]);
+  assign host_apb_hit_trk_dt_limit = (host_apb_word == REG_TRK_DT_LIMIT[APB_ADDR_W-1:2]);
+  assign host_apb_hit_pres_time_lo = (host_apb_word == REG_PRES_TIME_LO[APB_ADDR_W-1:2]);
+  assign host_apb_hit_pres_time_hi = (host_apb_word == REG_PRES_TIME_HI[APB_ADDR_W-1:2]);
+  assign host_apb_hit_predict_req = (host_apb_word == REG_PREDICT_REQ[APB_ADDR_W-1:2]);
+  assign host_apb_hit_rng_cmd = (host_apb_word == REG_RNG_CMD[APB_ADDR_W-1:2]);
+  assign host_apb_hit_rng_rx1 = (host_apb_word == REG_RNG_RX1[APB_ADDR_W-1:2]);
+  assign host_apb_hit_rng_tx2 = (host_apb_word == REG_RNG_TX2[APB_ADDR_W-1:2]);
+  assign host_apb_hit_rng_rx3 = (host_apb_word == REG_RNG_RX3[APB_ADDR_W-1:2]);
+  assign host_apb_hit_rng_hi = (host_apb_word == REG_RNG_HI[APB_ADDR_W-1:2]);
+  assign host_apb_hit_fifo_status = (host_apb_word == REG_FIFO_STATUS[APB_ADDR_W-1:2]);
+  assign host_apb_hit_fifo_data3 = (host_apb_word == REG_FIFO_DATA3[APB_ADDR_W-1:2]);
+  assign host_apb_command_hit = host_apb_hit_rng_hi | host_apb_hit_predict_req;
+
+  // code window, only the first N/64 words are mapped
+  assign host_apb_code_index = host_apb_word[CODE_INDEX_W-1:0];
+  assign host_apb_code_hit = (host_apb_word[WORD_ADDR_W-1:CODE_INDEX_W] == CODE_PAGE);
+
+  // read mux, mapped and read-only flags
+  always @(*) begin
+    prdata = 32'd0;
+    host_apb_mapped = 1'b1;
+    host_apb_read_only = 1'b0;
+    case ({
+      host_apb_word, 2'b00
+    })
+      REG_ID: begin
+        prdata = SFU_ID_VALUE;
+        host_apb_read_only = 1'b1;
+      end
+      REG_CONFIG_INFO: begin
+        prdata = host_val_config_info;
+        host_apb_read_only = 1'b1;
+      end
+      REG_CTRL: prdata = host_val_ctrl;
+      REG_SOFT_RESET: prdata = 32'd0;
+      REG_STATUS: begin
+        prdata = host_val_status;
+        host_apb_read_only = 1'b1;
+      end
+      REG_IRQ_STATUS: prdata = host_val_irq_status;
+      REG_IRQ_ENABLE: prdata = host_val_irq_enable;
+      REG_FE_CFG: prdata = host_val_fe_cfg;
+      REG_ACQ_CFG0: prdata = host_val_acq_cfg0;
+      REG_ACQ_CFG1: prdata = host_val_acq_cfg1;
+      REG_ACQ_CFG2: prdata = host_val_acq_cfg2;
+      REG_FPD_CFG: prdata = host_val_fpd_cfg;
+      REG_ANT_DELAY: prdata = host_val_ant_delay;
+      REG_TX_CFG: prdata = host_val_tx_cfg;
+      REG_RX_TAG: prdata = host_val_rx_tag;
+      REG_CODE_COMMIT: prdata = 32'd0;
+      REG_TIME_LOAD_LO: prdata = host_val_time_load_lo;
+      REG_TIME_LOAD_HI: prdata = host_val_time_load_hi;
+      REG_TIME_LOAD: prdata = 32'd0;
+      REG_TIME_SNAP_LO: begin
+        prdata = sys_time[31:0];
+        host_apb_read_only = 1'b1;
+      end
+      REG_TIME_SNAP_HI: begin
+        prdata = host_val_time_snap_hi;
+        host_apb_read_only = 1'b1;
+      end
+      REG_TX_TIME_LO: prdata = host_reg_tx_time_lo;
+      REG_TX_TIME_HI: prdata = host_val_tx_time_hi;
+      REG_TX_REQ: prdata = 32'd0;
+      REG_TRK_ALPHA: prdata = host_val_trk_alpha;
+      REG_TRK_BETA: prdata = host_val_trk_beta;
+      REG_TRK_DT_LIMIT: prdata = cfg_trk_dt_limit;
+      REG_PRES_TIME_LO: prdata = host_reg_pres_time_lo;
+      REG_PRES_TIME_HI: prdata = host_val_pres_time_hi;
+      REG_PREDICT_REQ: prdata = 32'd0;
+      REG_RNG_CMD: prdata = host_val_rng_cmd;
+      REG_RNG_RX1: prdata = host_reg_rng_rx1;
+      REG_RNG_TX2: prdata = host_reg_rng_tx2;
+      REG_RNG_RX3: prdata = host_reg_rng_rx3;
+      REG_RNG_HI: prdata = host_val_rng_hi;
+      REG_FIFO_STATUS: prdata = host_val_fifo_status;
+      REG_FIFO_DATA0: begin
+        prdata = host_fifo_head[31:0];
+        host_apb_read_only = 1'b1;
+      end
+      REG_FIFO_DATA1: begin
+        prdata = host_fifo_head[63:32];
+        host_apb_read_only = 1'b1;
+      end
+      REG_FIFO_DATA2: begin
+        prdata = host_fifo_head[95:64];
+        host_apb_read_only = 1'b1;
+      end
+      REG_FIFO_DATA3: begin
+        prdata = host_fifo_head[127:96];
+        host_apb_read_only = 1'b1;
+      end
+      REG_RX_CFO: begin
+        prdata = host_val_rx_cfo;
+        host_apb_read_only = 1'b1;
+      end
+      default: begin
+        if (host_apb_code_hit) begin
+          prdata = host_val_code;
+        end else begin
+          host_apb_mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // response
+  assign host_code_guard = cfg_rx_enable | acq_busy | fft_busy | fpd_busy | host_rdo_active |
+      fft_spectrum_busy | tsu_tx_pending | tsu_tx_active;
+  assign host_apb_error = ~host_apb_mapped | (pwrite & host_apb_read_only) |
+      (pwrite & host_code_guard & (host_apb_code_hit | host_apb_hit_code_commit));
+  assign host_cmd_taken = host_cmd_valid & rng_cmd_ready;
+  assign pready = (pwrite & host_apb_command_hit) ? host_cmd_taken : host_apb_live;
+  assign pslverr = host_apb_access & pready & host_apb_error;
+  assign host_apb_commit = host_apb_access & pready & ~host_apb_error;
+  assign host_apb_commit_write = host_apb_commit & pwrite;
+  assign host_apb_commit_read = host_apb_commit & ~pwrite;
+
+  // register images
+  assign host_val_config_info = {INFO_FIFO_DEPTH, INFO_ACC_WIDTH, INFO_CTRL_COUNT, INFO_LOG2N};
+  assign host_val_ctrl = {30'd0, host_reg_ctrl};
+  assign host_val_status = {
+    20'd0,
+    host_code_guard,
+    trk_busy,
+    tsu_tx_active,
+    tsu_tx_pending,
+    host_rdo_active,
+    fpd_busy,
+    fft_spectrum_busy,
+    fft_busy,
+    acq_busy,
+    acq_state
+  };
+  assign host_val_irq_status = {{(32 - IRQ_W) {1'b0}}, host_reg_irq_status};
+  assign host_val_irq_enable = {{(32 - IRQ_W) {1'b0}}, host_reg_irq_enable};
+  assign host_val_fe_cfg = {16'd0, cfg_gain, 4'd0, cfg_dc_shift};
+  assign host_val_acq_cfg0 = {cfg_drift_ratio, cfg_cfo_symbols, cfg_det_symbols, cfg_det_factor};
+  assign host_val_acq_cfg1 = {5'd0, cfg_min_acc, 5'd0, cfg_acc_symbols};
+  assign host_val_acq_cfg2 = {{(16 - INDEX_W) {1'b0}}, cfg_guard, 8'd0, cfg_marker_frac};
+  assign host_val_fpd_cfg = {
+    {(16 - INDEX_W) {1'b0}}, cfg_search_back, cfg_peak_frac, cfg_noise_factor
+  };
+  assign host_val_ant_delay = {cfg_ant_delay_tx, cfg_ant_delay_rx};
+  assign host_val_tx_cfg = {16'd0, cfg_turnaround};
+  assign host_val_rx_tag = {24'd0, host_reg_rx_tag};
+  assign host_val_time_load_lo = {host_reg_time_load_lo, 7'd0};
+  assign host_val_time_load_hi = {24'd0, host_reg_time_load_hi};
+  assign host_val_time_snap_hi = {24'd0, host_reg_time_snap_hi};
+  assign host_val_tx_time_hi = {24'd0, host_reg_tx_time_hi};
+  assign host_val_trk_alpha = {16'd0, cfg_trk_alpha};
+  assign host_val_trk_beta = {16'd0, cfg_trk_beta};
+  assign host_val_pres_time_hi = {24'd0, host_reg_pres_time_hi};
+  assign host_val_rng_cmd = {host_reg_rng_tags, 5'd0, host_reg_rng_ctrl};
+  assign host_val_rng_hi = {8'd0, host_reg_rng_hi};
+  assign host_val_fifo_status = {
+    15'd0, host_fifo_overflow, 6'd0, host_fifo_full, host_fifo_empty, host_fifo_level
+  };
+  assign host_val_rx_cfo = {{(32 - NCO_W) {fe_nco_word[NCO_W-1]}}, fe_nco_word};
+  assign host_val_code = host_code[host_apb_code_index*32+:32];
+
+  // byte-strobe merge into the addressed register
+  assign host_apb_merged = (prdata & ~host_apb_mask) | (pwdata & host_apb_mask);
+
+  // read/write configuration
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_reg_ctrl <= 2'd0;
+      host_reg_irq_enable <= {IRQ_W{1'b0}};
+      cfg_dc_shift <= FE_DC_SHIFT_RESET;
+      cfg_gain <= FE_GAIN_RESET;
+      cfg_det_factor <= DET_FACTOR_RESET;
+      cfg_det_symbols <= DET_SYMBOLS_RESET;
+      cfg_cfo_symbols <= CFO_SYMBOLS_RESET;
+      cfg_drift_ratio <= DRIFT_RATIO_RESET;
+      cfg_acc_symbols <= ACC_SYMBOLS_RESET;
+      cfg_min_acc <= MIN_ACC_RESET;
+      cfg_marker_frac <= MARKER_FRAC_RESET;
+      cfg_guard <= EIGHTH_N;
+      cfg_noise_factor <= NOISE_FACTOR_RESET;
+      cfg_peak_frac <= PEAK_FRAC_RESET;
+      cfg_search_back <= EIGHTH_N;
+      cfg_ant_delay_rx <= 16'd0;
+      cfg_ant_delay_tx <= 16'd0;
+      cfg_turnaround <= TURNAROUND_RESET;
+      host_reg_rx_tag <= 8'd0;
+      host_reg_time_load_lo <= {TIME_LOAD_LO_W{1'b0}};
+      host_reg_time_load_hi <= {TIME_HI_W{1'b0}};
+      host_reg_tx_time_lo <= 32'd0;
+      host_reg_tx_time_hi <= {TIME_HI_W{1'b0}};
+      cfg_trk_alpha <= TRK_ALPHA_RESET;
+      cfg_trk_beta <= TRK_BETA_RESET;
+      cfg_trk_dt_limit <= DT_LIMIT_RESET;
+      host_reg_pres_time_lo <= 32'd0;
+      host_reg_pres_time_hi <= {TIME_HI_W{1'b0}};
+      host_reg_tp <= {TIME_W{1'b0}};
+      host_reg_rng_ctrl <= {RNG_CMD_CTRL_W{1'b0}};
+      host_reg_rng_tags <= {(3 * TAG_W) {1'b0}};
+      host_reg_rng_rx1 <= 32'd0;
+      host_reg_rng_tx2 <= 32'd0;
+      host_reg_rng_rx3 <= 32'd0;
+      host_reg_rng_hi <= 24'd0;
+    end else if (host_apb_commit_write) begin
+      if (host_apb_hit_ctrl) begin
+        host_reg_ctrl <= host_apb_merged[1:0];
+      end
+      if (host_apb_hit_irq_enable) begin
+        host_reg_irq_enable <= host_apb_merged[IRQ_W-1:0];
+      end
+      if (host_apb_hit_fe_cfg) begin
+        cfg_dc_shift <= host_apb_merged[FE_CFG_DC_SHIFT_LSB+:FE_CFG_DC_SHIFT_W];
+        cfg_gain <= host_apb_merged[FE_CFG_GAIN_LSB+:FE_CFG_GAIN_W];
+      end
+      if (host_apb_hit_acq_cfg0) begin
+        cfg_det_factor  <= host_apb_merged[ACQ_CFG0_DET_FACTOR_LSB+:ACQ_CFG0_DET_FACTOR_W];
+        cfg_det_symbols <= host_apb_merged[ACQ_CFG0_DET_SYMBOLS_LSB+:ACQ_CFG0_DET_SYMBOLS_W];
+        cfg_cfo_symbols <= host_apb_merged[ACQ_CFG0_CFO_SYMBOLS_LSB+:ACQ_CFG0_CFO_SYMBOLS_W];
+        cfg_drift_ratio <= host_apb_merged[ACQ_CFG0_DRIFT_RATIO_LSB+:ACQ_CFG0_DRIFT_RATIO_W];
+      end
+      if (host_apb_hit_acq_cfg1) begin
+        cfg_acc_symbols <= host_apb_merged[ACQ_CFG1_ACC_SYMBOLS_LSB+:ACQ_CFG1_ACC_SYMBOLS_W];
+        cfg_min_acc <= host_apb_merged[ACQ_CFG1_MIN_ACC_LSB+:ACQ_CFG1_MIN_ACC_W];
+      end
+      if (host_apb_hit_acq_cfg2) begin
+        cfg_marker_frac <= host_apb_merged[ACQ_CFG2_MARKER_FRAC_LSB+:ACQ_CFG2_MARKER_FRAC_W];
+        cfg_guard <= host_apb_merged[ACQ_CFG2_GUARD_LSB+:INDEX_W];
+      end
+      if (host_apb_hit_fpd_cfg) begin
+        cfg_noise_factor <= host_apb_merged[FPD_CFG_NOISE_FACTOR_LSB+:FPD_CFG_NOISE_FACTOR_W];
+        cfg_peak_frac <= host_apb_merged[FPD_CFG_PEAK_FRAC_LSB+:FPD_CFG_PEAK_FRAC_W];
+        cfg_search_back <= host_apb_merged[FPD_CFG_SEARCH_BACK_LSB+:INDEX_W];
+      end
+      if (host_apb_hit_ant_delay) begin
+        cfg_ant_delay_rx <= host_apb_merged[ANT_DELAY_RX_LSB+:ANT_DELAY_RX_W];
+        cfg_ant_delay_tx <= host_apb_merged[ANT_DELAY_TX_LSB+:ANT_DELAY_TX_W];
+      end
+      if (host_apb_hit_tx_cfg) begin
+        cfg_turnaround <= host_apb_merged[TX_CFG_TURNAROUND_LSB+:TX_CFG_TURNAROUND_W];
+      end
+      if (host_apb_hit_rx_tag) begin
+        host_reg_rx_tag <= host_apb_merged[RX_TAG_TAG_LSB+:RX_TAG_TAG_W];
+      end
+      if (host_apb_hit_time_load_lo) begin
+        host_reg_time_load_lo <= host_apb_merged[TIME_LOAD_LO_LSB+:TIME_LOAD_LO_W];
+      end
+      if (host_apb_hit_time_load_hi) begin
+        host_reg_time_load_hi <= host_apb_merged[TIME_HI_LSB+:TIME_HI_W];
+      end
+      if (host_apb_hit_tx_time_lo) begin
+        host_reg_tx_time_lo <= host_apb_merged;
+      end
+      if (host_apb_hit_tx_time_hi) begin
+        host_reg_tx_time_hi <= host_apb_merged[TIME_HI_LSB+:TIME_HI_W];
+      end
+      if (host_apb_hit_trk_alpha) begin
+        cfg_trk_alpha <= host_apb_merged[TRK_ALPHA_LSB+:TRK_ALPHA_W];
+      end
+      if (host_apb_hit_trk_beta) begin
+        cfg_trk_beta <= host_apb_merged[TRK_BETA_LSB+:TRK_BETA_W];
+      end
+      if (host_apb_hit_trk_dt_limit) begin
+        cfg_trk_dt_limit <= host_apb_merged;
+      end
+      if (host_apb_hit_pres_time_lo) begin
+        host_reg_pres_time_lo <= host_apb_merged;
+      end
+      if (host_apb_hit_pres_time_hi) begin
+        host_reg_pres_time_hi <= host_apb_merged[TIME_HI_LSB+:TIME_HI_W];
+        host_reg_tp <= {host_apb_merged[TIME_HI_LSB+:TIME_HI_W], host_reg_pres_time_lo};
+      end
+      if (host_apb_hit_rng_cmd) begin
+        host_reg_rng_ctrl <= host_apb_merged[RNG_CMD_CTRL_LSB+:RNG_CMD_CTRL_W];
+        host_reg_rng_tags <= host_apb_merged[RNG_CMD_POLL_TAG_LSB+:3*TAG_W];
+      end
+      if (host_apb_hit_rng_rx1) begin
+        host_reg_rng_rx1 <= host_apb_merged;
+      end
+      if (host_apb_hit_rng_tx2) begin
+        host_reg_rng_tx2 <= host_apb_merged;
+      end
+      if (host_apb_hit_rng_rx3) begin
+        host_reg_rng_rx3 <= host_apb_merged;
+      end
+      if (host_apb_hit_rng_hi) begin
+        host_reg_rng_hi <= host_apb_merged[23:0];
+      end
+    end
+  end
+
+  assign cfg_rx_enable = host_reg_ctrl[CTRL_RX_ENABLE_BIT];
+  assign cfg_cir_capture = host_reg_ctrl[CTRL_CIR_CAPTURE_BIT];
+  assign host_rx_tag_value = host_reg_rx_tag;
+  assign host_tb_load_value = {host_reg_time_load_hi, host_reg_time_load_lo};
+  assign host_tx_time = {host_reg_tx_time_hi, host_reg_tx_time_lo};
+
+  // code words, reset so that no chip is unknown
+  generate
+    for (word = 0; word < CODE_WORDS; word = word + 1) begin : g_code
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          host_code[word*32+:32] <= 32'd0;
+        end else if (host_apb_commit_write && host_apb_code_hit &&
+                     (host_apb_code_index == word)) begin
+          host_code[word*32+:32] <= host_apb_merged;
+        end
+      end
+    end
+  endgenerate
+
+  // one-cycle requests in the cycle after the access completes
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rx_reset <= 1'b0;
+      host_tx_abort <= 1'b0;
+      host_fifo_flush <= 1'b0;
+      host_trk_clear <= {CTRL_COUNT{1'b0}};
+      host_code_commit <= 1'b0;
+      host_tb_load <= 1'b0;
+      host_rx_tag_load <= 1'b0;
+      host_tx_req <= 1'b0;
+      host_tx_symbols <= 11'd0;
+      host_tx_tag <= 8'd0;
+      host_reg_time_snap_hi <= {TIME_HI_W{1'b0}};
+    end else begin
+      host_rx_reset <= host_apb_commit_write & host_apb_hit_soft_reset & pwdata[SRST_RX_BIT];
+      host_tx_abort <= host_apb_commit_write & host_apb_hit_soft_reset & pwdata[SRST_TX_ABORT_BIT];
+      host_fifo_flush <= host_apb_commit_write & host_apb_hit_soft_reset &
+          pwdata[SRST_FIFO_FLUSH_BIT];
+      host_trk_clear <= {CTRL_COUNT{host_apb_commit_write & host_apb_hit_soft_reset}} &
+          pwdata[SRST_TRK_CLEAR_LSB+:CTRL_COUNT];
+      host_code_commit <= host_apb_commit_write & host_apb_hit_code_commit;
+      host_tb_load <= host_apb_commit_write & host_apb_hit_time_load;
+      host_rx_tag_load <= host_apb_commit_write & host_apb_hit_rx_tag;
+      host_tx_req <= host_apb_commit_write & host_apb_hit_tx_req;
+      if (host_apb_commit_write && host_apb_hit_tx_req) begin
+        host_tx_symbols <= pwdata[TX_REQ_SYMBOLS_LSB+:TX_REQ_SYMBOLS_W];
+        host_tx_tag <= pwdata[TX_REQ_TAG_LSB+:TX_REQ_TAG_W];
+      end
+      if (host_apb_commit_read && host_apb_hit_time_snap_lo) begin
+        host_reg_time_snap_hi <= sys_time[TIME_W-1:32];
+      end
+    end
+  end
+
+  // Commands load from the setup phase on. A command write whose setup phase
+  // fell in reset loads in its first access cycle instead.
+  assign host_cmd_load = psel & pwrite & host_apb_command_hit & ~host_cmd_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_cmd_valid <= 1'b0;
+      host_cmd_type <= CMD_RANGE;
+      host_cmd_ctrl <= {CTRL_ID_W{1'b0}};
+      host_cmd_mask <= {CTRL_COUNT{1'b0}};
+      host_cmd_poll_tag <= {TAG_W{1'b0}};
+      host_cmd_reply_tag <= {TAG_W{1'b0}};
+      host_cmd_final_tag <= {TAG_W{1'b0}};
+      host_cmd_rx1 <= {TIME_W{1'b0}};
+      host_cmd_tx2 <= {TIME_W{1'b0}};
+      host_cmd_rx3 <= {TIME_W{1'b0}};
+      host_cmd_tp <= {TIME_W{1'b0}};
+    end else if (host_cmd_load) begin
+      host_cmd_valid <= 1'b1;
+      host_cmd_type <= host_apb_hit_predict_req ? CMD_PREDICT : CMD_RANGE;
+      host_cmd_ctrl <= host_reg_rng_ctrl;
+      host_cmd_mask <= pwdata[PREDICT_REQ_MASK_LSB+:CTRL_COUNT];
+      host_cmd_poll_tag <= host_val_rng_cmd[RNG_CMD_POLL_TAG_LSB+:RNG_CMD_POLL_TAG_W];
+      host_cmd_reply_tag <= host_val_rng_cmd[RNG_CMD_REPLY_TAG_LSB+:RNG_CMD_REPLY_TAG_W];
+      host_cmd_final_tag <= host_val_rng_cmd[RNG_CMD_FINAL_TAG_LSB+:RNG_CMD_FINAL_TAG_W];
+      host_cmd_rx1 <= {host_apb_merged[RNG_HI_RX1_LSB+:RNG_HI_RX1_W], host_reg_rng_rx1};
+      host_cmd_tx2 <= {host_apb_merged[RNG_HI_TX2_LSB+:RNG_HI_TX2_W], host_reg_rng_tx2};
+      host_cmd_rx3 <= {host_apb_merged[RNG_HI_RX3_LSB+:RNG_HI_RX3_W], host_reg_rng_rx3};
+      host_cmd_tp <= host_reg_tp;
+    end else if (host_cmd_taken) begin
+      host_cmd_valid <= 1'b0;
+    end
+  end
+
+  // interrupts
+  assign host_irq_set = {
+    host_reg_spectrum_busy & ~fft_spectrum_busy,
+    host_rdo_truncated,
+    host_fifo_drop,
+    host_fifo_accept_error,
+    host_fifo_accept_trk,
+    host_fifo_accept_tx,
+    host_fifo_accept_rx
+  };
+  assign host_irq_clear = {IRQ_W{host_apb_commit_write & host_apb_hit_irq_status}} &
+      pwdata[IRQ_W-1:0] & host_apb_mask[IRQ_W-1:0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_reg_irq_status <= {IRQ_W{1'b0}};
+      host_reg_spectrum_busy <= 1'b0;
+    end else begin
+      host_reg_irq_status <= (host_reg_irq_status & ~host_irq_clear) | host_irq_set;
+      host_reg_spectrum_busy <= fft_spectrum_busy;
+    end
+  end
+
+  assign irq = |(host_reg_irq_status & host_reg_irq_enable);
+
+  // FIFO window
+  // a FIFO_DATA3 read never waits or fails, so the pop skips the error decode
+  assign host_fifo_pop = host_apb_access & ~pwrite & host_apb_live & host_apb_hit_fifo_data3;
+  assign host_fifo_overflow_clear = host_apb_commit_write & host_apb_hit_fifo_status &
+      pwdata[FIFO_STATUS_OVERFLOW_BIT] & pstrb[FIFO_STATUS_OVERFLOW_BIT/8];
+
+endmodule

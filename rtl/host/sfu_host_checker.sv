@@ -1,0 +1,159 @@
+// Protocol and invariant assertions of the host interface, bound to sfu_host
+
+module sfu_host_checker #(
+    parameter FIFO_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [11:0] paddr,
+    input logic [31:0] pwdata,
+    input logic [3:0] pstrb,
+    input logic pready,
+    input logic pslverr,
+
+    input logic m_axis_tvalid,
+    input logic m_axis_tready,
+    input logic [63:0] m_axis_tdata,
+    input logic m_axis_tlast,
+    input logic [1:0] m_axis_tuser,
+
+    input logic host_cmd_valid,
+    input logic rng_cmd_ready,
+    input logic host_cmd_type,
+    input logic [39:0] host_cmd_rx1,
+    input logic [39:0] host_cmd_tp,
+
+    input logic [7:0] host_fifo_level,
+    input logic host_fifo_empty,
+    input logic host_fifo_full,
+
+    input logic host_readout_busy,
+    input logic host_cir_rd_en,
+    input logic fft_mem_request,
+    input logic fft_busy,
+    input logic host_rx_reset
+);
+
+  // no transfer in reset
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pready)
+  else $error("host: pready high in reset");
+
+  a_tvalid_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
+  else $error("host: tvalid high in reset");
+
+  // APB request held through wait states
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("host: APB setup phase not followed by access");
+
+  a_apb_stable_in_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ))
+  else $error("host: APB request changed while waiting");
+
+  a_apb_error_only_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable && pready)
+  else $error("host: pslverr outside a completing access");
+
+  // AXI4-Stream beat held until taken
+  a_axis_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
+      m_axis_tdata
+  ) && $stable(
+      m_axis_tlast
+  ) && $stable(
+      m_axis_tuser
+  ))
+  else $error("host: stream beat changed while stalled");
+
+  // command held until taken
+  a_cmd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_cmd_valid && !rng_cmd_ready |=> host_cmd_valid && $stable(
+      host_cmd_type
+  ) && $stable(
+      host_cmd_rx1
+  ) && $stable(
+      host_cmd_tp
+  ))
+  else $error("host: command changed before it was taken");
+
+  // command only inside its own access
+  a_cmd_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) host_cmd_valid |-> psel && pwrite)
+  else $error("host: command valid outside a command write");
+
+  // FIFO level bounds
+  a_fifo_level :
+  assert property (@(posedge clk) disable iff (!rst_n) host_fifo_level <= FIFO_DEPTH)
+  else $error("host: FIFO level above its depth");
+
+  a_fifo_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (host_fifo_empty == (host_fifo_level == 0)) && (host_fifo_full == (host_fifo_level == FIFO_DEPTH)))
+  else $error("host: FIFO flags disagree with its level");
+
+  // memory reads only while the readout holds the memory
+  a_read_needs_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) host_cir_rd_en |-> host_readout_busy)
+  else $error("host: CIR read without holding the memory");
+
+  a_no_read_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_cir_rd_en |-> !fft_mem_request && !fft_busy && !host_rx_reset)
+  else $error("host: CIR read while the engine requests the memory");
+
+  a_release_on_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_mem_request && host_readout_busy |=> !host_readout_busy)
+  else $error("host: memory held after a request");
+
+endmodule
+
+bind sfu_host sfu_host_checker #(
+    .FIFO_DEPTH(FIFO_DEPTH)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .paddr(paddr),
+    .pwdata(pwdata),
+    .pstrb(pstrb),
+    .pready(pready),
+    .pslverr(pslverr),
+    .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tdata(m_axis_tdata),
+    .m_axis_tlast(m_axis_tlast),
+    .m_axis_tuser(m_axis_tuser),
+    .host_cmd_valid(host_cmd_valid),
+    .rng_cmd_ready(rng_cmd_ready),
+    .host_cmd_type(host_cmd_type),
+    .host_cmd_rx1(host_cmd_rx1),
+    .host_cmd_tp(host_cmd_tp),
+    .host_fifo_level(host_fifo_level),
+    .host_fifo_empty(host_fifo_empty),
+    .host_fifo_full(host_fifo_full),
+    .host_readout_busy(host_readout_busy),
+    .host_cir_rd_en(host_cir_rd_en),
+    .fft_mem_request(fft_mem_request),
+    .fft_busy(fft_busy),
+    .host_rx_reset(host_rx_reset)
+);

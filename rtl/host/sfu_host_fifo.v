@@ -1,0 +1,148 @@
+// Result FIFO of the host interface.
+// We take up to three results per cycle, in the order RX, TX, tracker, and
+// write each accepted one into the slot after the previous one. A result that
+// finds no free slot is dropped and sets the sticky overflow flag. A pop frees
+// its slot for the same cycle's pushes, and a flush empties the FIFO before
+// that cycle's pushes are taken, so they are kept.
+
+module sfu_host_fifo #(
+    parameter FIFO_DEPTH = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire host_fifo_push_rx,
+    input wire [127:0] host_fifo_entry_rx,
+    input wire host_fifo_push_tx,
+    input wire [127:0] host_fifo_entry_tx,
+    input wire host_fifo_push_trk,
+    input wire [127:0] host_fifo_entry_trk,
+
+    input wire host_fifo_pop,
+    input wire host_fifo_flush,
+    input wire host_fifo_overflow_clear,
+
+    output wire [127:0] host_fifo_head,
+    output wire [7:0] host_fifo_level,
+    output wire host_fifo_empty,
+    output wire host_fifo_full,
+    output reg host_fifo_overflow,
+
+    output wire host_fifo_accept_rx,
+    output wire host_fifo_accept_tx,
+    output wire host_fifo_accept_trk,
+    output wire host_fifo_drop
+);
+
+  // the shared includes hold constants for every unit
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam PTR_W = (FIFO_DEPTH > 1) ? $clog2(FIFO_DEPTH) : 1;
+  localparam LEVEL_W = $clog2(FIFO_DEPTH + 1);
+  localparam SUM_W = LEVEL_W + 1;
+  localparam integer DEPTH_VALUE = FIFO_DEPTH;
+  localparam [SUM_W-1:0] DEPTH = DEPTH_VALUE[SUM_W-1:0];
+  localparam [PTR_W:0] DEPTH_PTR = DEPTH_VALUE[PTR_W:0];
+
+  reg [ENTRY_W-1:0] host_fifo_mem[0:FIFO_DEPTH-1];
+  reg [PTR_W-1:0] host_fifo_rd_ptr;
+  reg [PTR_W-1:0] host_fifo_wr_ptr;
+  reg [LEVEL_W-1:0] host_fifo_count;
+
+  wire host_fifo_pop_taken;
+  wire [SUM_W-1:0] host_fifo_kept;
+  wire [SUM_W-1:0] host_fifo_free;
+  wire [1:0] host_fifo_ahead_tx;
+  wire [1:0] host_fifo_ahead_trk;
+  wire [1:0] host_fifo_accepted;
+  wire [PTR_W-1:0] host_fifo_slot_rx;
+  wire [PTR_W-1:0] host_fifo_slot_tx;
+  wire [PTR_W-1:0] host_fifo_slot_trk;
+  wire [PTR_W-1:0] host_fifo_rd_next;
+  wire [PTR_W-1:0] host_fifo_wr_next;
+
+  // pointer add modulo the depth, both operands below the depth
+  function [PTR_W-1:0] ptr_add;
+    input [PTR_W-1:0] base;
+    input [1:0] step;
+    reg [PTR_W:0] sum;
+    begin
+      sum = {1'b0, base} + {{(PTR_W - 1) {1'b0}}, step};
+      if (sum >= DEPTH_PTR) begin
+        sum = sum - DEPTH_PTR;
+      end
+      ptr_add = sum[PTR_W-1:0];
+    end
+  endfunction
+
+  // free slots for this cycle
+  assign host_fifo_pop_taken = host_fifo_pop & ~host_fifo_empty & ~host_fifo_flush;
+  assign host_fifo_kept = host_fifo_flush ? {SUM_W{1'b0}} :
+      ({1'b0, host_fifo_count} - {{(SUM_W - 1) {1'b0}}, host_fifo_pop_taken});
+  assign host_fifo_free = DEPTH - host_fifo_kept;
+
+  // acceptance in producer order
+  assign host_fifo_ahead_tx = {1'b0, host_fifo_push_rx};
+  assign host_fifo_ahead_trk = {1'b0, host_fifo_push_rx} + {1'b0, host_fifo_push_tx};
+  assign host_fifo_accept_rx = host_fifo_push_rx & (host_fifo_free != {SUM_W{1'b0}});
+  assign host_fifo_accept_tx = host_fifo_push_tx &
+      (host_fifo_free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_tx});
+  assign host_fifo_accept_trk = host_fifo_push_trk &
+      (host_fifo_free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_trk});
+  assign host_fifo_drop = (host_fifo_push_rx & ~host_fifo_accept_rx) |
+      (host_fifo_push_tx & ~host_fifo_accept_tx) | (host_fifo_push_trk & ~host_fifo_accept_trk);
+  assign host_fifo_accepted = {1'b0, host_fifo_accept_rx} + {1'b0, host_fifo_accept_tx} +
+      {1'b0, host_fifo_accept_trk};
+
+  // target slots
+  assign host_fifo_slot_rx = host_fifo_wr_ptr;
+  assign host_fifo_slot_tx = ptr_add(host_fifo_wr_ptr, {1'b0, host_fifo_accept_rx});
+  assign host_fifo_slot_trk = ptr_add(
+      host_fifo_wr_ptr, {1'b0, host_fifo_accept_rx} + {1'b0, host_fifo_accept_tx}
+  );
+  assign host_fifo_wr_next = ptr_add(host_fifo_wr_ptr, host_fifo_accepted);
+  assign host_fifo_rd_next = host_fifo_flush ? host_fifo_wr_ptr : ptr_add(
+      host_fifo_rd_ptr, {1'b0, host_fifo_pop_taken}
+  );
+
+  // pointers and level
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_fifo_rd_ptr <= {PTR_W{1'b0}};
+      host_fifo_wr_ptr <= {PTR_W{1'b0}};
+      host_fifo_count <= {LEVEL_W{1'b0}};
+      host_fifo_overflow <= 1'b0;
+    end else begin
+      host_fifo_rd_ptr <= host_fifo_rd_next;
+      host_fifo_wr_ptr <= host_fifo_wr_next;
+      host_fifo_count <= host_fifo_kept[LEVEL_W-1:0] + {{(LEVEL_W - 2) {1'b0}}, host_fifo_accepted};
+      host_fifo_overflow <= (host_fifo_overflow & ~host_fifo_overflow_clear & ~host_fifo_flush) |
+          host_fifo_drop;
+    end
+  end
+
+  // entry storage, data only
+  genvar slot;
+  generate
+    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_slot
+      always @(posedge clk) begin
+        if (host_fifo_accept_rx && (host_fifo_slot_rx == slot)) begin
+          host_fifo_mem[slot] <= host_fifo_entry_rx;
+        end else if (host_fifo_accept_tx && (host_fifo_slot_tx == slot)) begin
+          host_fifo_mem[slot] <= host_fifo_entry_tx;
+        end else if (host_fifo_accept_trk && (host_fifo_slot_trk == slot)) begin
+          host_fifo_mem[slot] <= host_fifo_entry_trk;
+        end
+      end
+    end
+  endgenerate
+
+  // head and level
+  assign host_fifo_empty = (host_fifo_count == {LEVEL_W{1'b0}});
+  assign host_fifo_full  = ({1'b0, host_fifo_count} == DEPTH);
+  assign host_fifo_head  = host_fifo_empty ? {ENTRY_W{1'b0}} : host_fifo_mem[host_fifo_rd_ptr];
+  assign host_fifo_level = {{(8 - LEVEL_W) {1'b0}}, host_fifo_count};
+
+endmodule

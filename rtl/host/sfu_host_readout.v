@@ -1,0 +1,356 @@
+// CIR readout on the AXI4-Stream port.
+// An RX result whose CIR sits in the engine memory queues a packet in a
+// one-deep start slot, and the packet starts once the previous one has left
+// the beat source. We send the header, then read one group of 16 samples at
+// a time into a beat buffer, round them to 16 bits and shift out eight beats
+// per group through a skid buffer, so TREADY never reaches the buffer logic.
+// A memory request or a busy engine, or a receive-path reset, while the
+// packet still needs the memory ends it with a truncation beat.
+
+module sfu_host_readout #(
+    parameter FFT_N = 1024
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire cfg_cir_capture,
+    input wire host_rx_reset,
+
+    // packet start
+    input wire tsu_rx_result_valid,
+    input wire tsu_rx_result_cir,
+    input wire [7:0] tsu_rx_result_tag,
+    input wire [3:0] tsu_rx_result_status,
+    input wire [4:0] fft_cir_scale,
+    input wire fft_cir_sat,
+
+    // memory
+    input wire fft_mem_request,
+    input wire fft_busy,
+    output wire host_readout_busy,
+    output wire host_cir_rd_en,
+    output wire [$clog2(FFT_N)-5:0] host_cir_rd_group,
+    input wire [767:0] cir_rd_data,
+
+    // stream
+    output reg m_axis_tvalid,
+    input wire m_axis_tready,
+    output reg [63:0] m_axis_tdata,
+    output reg m_axis_tlast,
+    output reg [1:0] m_axis_tuser,
+
+    // status
+    output wire host_rdo_active,
+    output wire host_rdo_truncated
+);
+
+  // the shared includes hold constants for every unit
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_regs.vh"
+  `include "sfu_host.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam GROUP_W = $clog2(FFT_N) - 4;
+  localparam CIR_WORD_W = 2 * CIR_W;
+  localparam BUFFER_W = BEATS_PER_GROUP * AXIS_DATA_W;
+  localparam integer LAST_GROUP_VALUE = GROUPS - 1;
+  localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_VALUE[GROUP_W-1:0];
+  localparam integer FULL_BUFFER_VALUE = BEATS_PER_GROUP;
+  localparam [BEAT_COUNT_W-1:0] FULL_BUFFER = FULL_BUFFER_VALUE[BEAT_COUNT_W-1:0];
+  localparam [BEAT_COUNT_W-1:0] ONE_BEAT = 1;
+  localparam integer FFT_N_VALUE = FFT_N;
+  localparam [15:0] HEADER_N = FFT_N_VALUE[15:0];
+  localparam [AXIS_USER_W-1:0] USER_HEADER = 2'b01;
+  localparam [AXIS_USER_W-1:0] USER_DATA = 2'b00;
+  localparam [AXIS_USER_W-1:0] USER_TRUNC = 2'b10;
+
+  // start slot
+  reg host_rdo_next_valid;
+  reg host_rdo_next_trunc;
+  reg [TAG_W-1:0] host_rdo_next_tag;
+  reg [RES_STATUS_W-1:0] host_rdo_next_status;
+  reg [CIR_SCALE_W-1:0] host_rdo_next_scale;
+  reg host_rdo_next_sat;
+
+  // active packet
+  reg host_rdo_valid;
+  reg host_rdo_header;
+  reg host_rdo_trunc;
+  reg host_rdo_reads_done;
+  reg [GROUP_W-1:0] host_rdo_group;
+  reg [TAG_W-1:0] host_rdo_tag;
+  reg [RES_STATUS_W-1:0] host_rdo_status;
+  reg [CIR_SCALE_W-1:0] host_rdo_scale;
+  reg host_rdo_sat;
+
+  // reads in flight and beat buffer
+  reg host_rdo_read_s1;
+  reg host_rdo_read_s2;
+  reg [BEAT_COUNT_W-1:0] host_rdo_buffer_count;
+  reg host_rdo_buffer_last;
+  reg [BUFFER_W-1:0] host_rdo_buffer;
+
+  // skid buffer
+  reg host_rdo_skid_valid;
+  reg [AXIS_DATA_W-1:0] host_rdo_skid_data;
+  reg host_rdo_skid_last;
+  reg [AXIS_USER_W-1:0] host_rdo_skid_user;
+
+  wire host_rdo_start;
+  wire host_rdo_promote;
+  wire host_rdo_next_load;
+  wire host_rdo_request;
+  wire host_rdo_active_needs_memory;
+  wire host_rdo_next_needs_memory;
+  wire host_rdo_cut_active;
+  wire host_rdo_cut_next;
+  wire host_rdo_read_issue;
+  wire host_rdo_capture;
+  wire host_rdo_source_ready;
+  wire host_rdo_send_header;
+  wire host_rdo_send_data;
+  wire host_rdo_send_trunc;
+  wire host_rdo_push;
+  wire host_rdo_data_last;
+  wire host_rdo_skid_replace;
+  wire host_rdo_out_ready;
+  wire host_rdo_done;
+  wire [AXIS_DATA_W-1:0] host_rdo_header_data;
+  reg [AXIS_DATA_W-1:0] host_rdo_push_data;
+  reg host_rdo_push_last;
+  reg [AXIS_USER_W-1:0] host_rdo_push_user;
+  wire [AXIS_DATA_W-1:0] host_rdo_skid_data_eff;
+  wire host_rdo_skid_last_eff;
+  wire [AXIS_USER_W-1:0] host_rdo_skid_user_eff;
+  wire [BUFFER_W-1:0] host_rdo_rounded;
+
+  // 24-bit CIR component to its top 16 bits, round half up, saturate
+  function [CIR_OUT_W-1:0] round_cir;
+    input [CIR_W-1:0] value;
+    begin
+      if (value[CIR_W-1:CIR_W-CIR_OUT_W-1] == {1'b0, {CIR_OUT_W{1'b1}}}) begin
+        round_cir = {1'b0, {(CIR_OUT_W - 1) {1'b1}}};
+      end else begin
+        round_cir = value[CIR_W-1:CIR_W-CIR_OUT_W] +
+            {{(CIR_OUT_W - 1) {1'b0}}, value[CIR_W-CIR_OUT_W-1]};
+      end
+    end
+  endfunction
+
+  // memory ownership
+  // A busy engine means it already owns the memory, for example when it
+  // started between the detector's release and the RX result, so we cut
+  // the packet as for a request.
+  assign host_rdo_request = fft_mem_request | fft_busy | host_rx_reset;
+  assign host_rdo_active_needs_memory = host_rdo_valid & ~host_rdo_trunc &
+      (~host_rdo_reads_done | host_rdo_read_s1 | host_rdo_read_s2);
+  assign host_rdo_next_needs_memory = host_rdo_next_valid & ~host_rdo_next_trunc;
+  assign host_readout_busy = host_rdo_active_needs_memory | host_rdo_next_needs_memory;
+  assign host_rdo_cut_active = host_rdo_active_needs_memory & host_rdo_request;
+  assign host_rdo_cut_next = host_rdo_next_needs_memory & host_rdo_request;
+
+  // start slot load and promotion
+  assign host_rdo_start = tsu_rx_result_valid & tsu_rx_result_cir & cfg_cir_capture;
+  assign host_rdo_promote = host_rdo_next_valid & ~host_rdo_valid;
+  assign host_rdo_next_load = host_rdo_start & (~host_rdo_next_valid | host_rdo_promote);
+  assign host_rdo_truncated = host_rdo_cut_active | host_rdo_cut_next |
+      (host_rdo_next_load & host_rdo_request);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rdo_next_valid <= 1'b0;
+      host_rdo_next_trunc <= 1'b0;
+      host_rdo_next_tag <= {TAG_W{1'b0}};
+      host_rdo_next_status <= {RES_STATUS_W{1'b0}};
+      host_rdo_next_scale <= {CIR_SCALE_W{1'b0}};
+      host_rdo_next_sat <= 1'b0;
+    end else if (host_rdo_next_load) begin
+      host_rdo_next_valid <= 1'b1;
+      host_rdo_next_trunc <= host_rdo_request;
+      host_rdo_next_tag <= tsu_rx_result_tag;
+      host_rdo_next_status <= tsu_rx_result_status;
+      host_rdo_next_scale <= fft_cir_scale;
+      host_rdo_next_sat <= fft_cir_sat;
+    end else if (host_rdo_promote) begin
+      host_rdo_next_valid <= 1'b0;
+      host_rdo_next_trunc <= 1'b0;
+    end else if (host_rdo_cut_next) begin
+      host_rdo_next_trunc <= 1'b1;
+    end
+  end
+
+  // memory reads, one group in flight at a time
+  assign host_rdo_read_issue = host_rdo_valid & ~host_rdo_trunc & ~host_rdo_reads_done &
+      ~host_rdo_read_s1 & ~host_rdo_read_s2 & (host_rdo_buffer_count == {BEAT_COUNT_W{1'b0}}) &
+      ~host_rdo_request;
+  assign host_cir_rd_en = host_rdo_read_issue;
+  assign host_cir_rd_group = host_rdo_group;
+  assign host_rdo_capture = host_rdo_read_s2 & ~host_rdo_cut_active;
+
+  // beat source
+  assign host_rdo_source_ready = ~host_rdo_skid_valid;
+  assign host_rdo_send_header = host_rdo_source_ready & host_rdo_valid & host_rdo_header;
+  assign host_rdo_send_data = host_rdo_source_ready & host_rdo_valid & ~host_rdo_header &
+      (host_rdo_buffer_count != {BEAT_COUNT_W{1'b0}}) & ~host_rdo_cut_active;
+  assign host_rdo_send_trunc = host_rdo_source_ready & host_rdo_valid & ~host_rdo_header &
+      host_rdo_trunc & (host_rdo_buffer_count == {BEAT_COUNT_W{1'b0}});
+  assign host_rdo_push = host_rdo_send_header | host_rdo_send_data | host_rdo_send_trunc;
+  assign host_rdo_data_last = host_rdo_buffer_last & (host_rdo_buffer_count == ONE_BEAT);
+
+  // A data beat of the cut packet still waiting in the skid buffer has not
+  // been sent, so we turn it into the truncation beat.
+  assign host_rdo_skid_replace = host_rdo_cut_active & host_rdo_skid_valid & ~host_rdo_header &
+      ~host_rdo_skid_user[AXIS_USER_HEADER_BIT];
+
+  assign host_rdo_done = (host_rdo_send_data & host_rdo_data_last) | host_rdo_send_trunc |
+      host_rdo_skid_replace;
+
+  assign host_rdo_header_data = {
+    16'd0, HEADER_N, 7'd0, host_rdo_sat, 3'd0, host_rdo_scale, 4'd0, host_rdo_status, host_rdo_tag
+  };
+
+  always @(*) begin
+    if (host_rdo_send_header) begin
+      host_rdo_push_data = host_rdo_header_data;
+      host_rdo_push_last = 1'b0;
+      host_rdo_push_user = USER_HEADER;
+    end else if (host_rdo_send_data) begin
+      host_rdo_push_data = host_rdo_buffer[AXIS_DATA_W-1:0];
+      host_rdo_push_last = host_rdo_data_last;
+      host_rdo_push_user = USER_DATA;
+    end else begin
+      host_rdo_push_data = {AXIS_DATA_W{1'b0}};
+      host_rdo_push_last = 1'b1;
+      host_rdo_push_user = USER_TRUNC;
+    end
+  end
+
+  // rounding of a returned group
+  genvar lane;
+  generate
+    for (lane = 0; lane < BANKS; lane = lane + 1) begin : g_lane
+      assign host_rdo_rounded[lane*32+:CIR_OUT_W] = round_cir(cir_rd_data[lane*CIR_WORD_W+:CIR_W]);
+      assign host_rdo_rounded[lane*32+CIR_OUT_W+:CIR_OUT_W] = round_cir(
+          cir_rd_data[lane*CIR_WORD_W+CIR_W+:CIR_W]
+      );
+    end
+  endgenerate
+
+  // packet control
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rdo_valid <= 1'b0;
+      host_rdo_header <= 1'b0;
+      host_rdo_trunc <= 1'b0;
+      host_rdo_reads_done <= 1'b0;
+      host_rdo_group <= {GROUP_W{1'b0}};
+      host_rdo_tag <= {TAG_W{1'b0}};
+      host_rdo_status <= {RES_STATUS_W{1'b0}};
+      host_rdo_scale <= {CIR_SCALE_W{1'b0}};
+      host_rdo_sat <= 1'b0;
+    end else if (host_rdo_promote) begin
+      host_rdo_valid <= 1'b1;
+      host_rdo_header <= 1'b1;
+      host_rdo_trunc <= host_rdo_next_trunc | host_rdo_cut_next;
+      host_rdo_reads_done <= 1'b0;
+      host_rdo_group <= {GROUP_W{1'b0}};
+      host_rdo_tag <= host_rdo_next_tag;
+      host_rdo_status <= host_rdo_next_status;
+      host_rdo_scale <= host_rdo_next_scale;
+      host_rdo_sat <= host_rdo_next_sat;
+    end else begin
+      if (host_rdo_send_header) begin
+        host_rdo_header <= 1'b0;
+      end
+      if (host_rdo_done) begin
+        host_rdo_valid <= 1'b0;
+        host_rdo_trunc <= 1'b0;
+      end else if (host_rdo_cut_active) begin
+        host_rdo_trunc <= 1'b1;
+      end
+      if (host_rdo_read_issue) begin
+        host_rdo_group <= host_rdo_group + 1'b1;
+        if (host_rdo_group == LAST_GROUP) begin
+          host_rdo_reads_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // read pipeline and beat buffer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rdo_read_s1 <= 1'b0;
+      host_rdo_read_s2 <= 1'b0;
+      host_rdo_buffer_count <= {BEAT_COUNT_W{1'b0}};
+      host_rdo_buffer_last <= 1'b0;
+    end else begin
+      host_rdo_read_s1 <= host_rdo_read_issue;
+      host_rdo_read_s2 <= host_rdo_read_s1 & ~host_rdo_cut_active;
+      if (host_rdo_cut_active) begin
+        host_rdo_buffer_count <= {BEAT_COUNT_W{1'b0}};
+        host_rdo_buffer_last  <= 1'b0;
+      end else if (host_rdo_capture) begin
+        host_rdo_buffer_count <= FULL_BUFFER;
+        host_rdo_buffer_last  <= host_rdo_reads_done;
+      end else if (host_rdo_send_data) begin
+        host_rdo_buffer_count <= host_rdo_buffer_count - 1'b1;
+      end
+    end
+  end
+
+  // buffer contents are data and need no reset
+  always @(posedge clk) begin
+    if (host_rdo_capture) begin
+      host_rdo_buffer <= host_rdo_rounded;
+    end else if (host_rdo_send_data) begin
+      host_rdo_buffer <= {{AXIS_DATA_W{1'b0}}, host_rdo_buffer[BUFFER_W-1:AXIS_DATA_W]};
+    end
+  end
+
+  // skid buffer and stream register
+  assign host_rdo_out_ready = ~m_axis_tvalid | m_axis_tready;
+  assign host_rdo_skid_data_eff = host_rdo_skid_replace ? {AXIS_DATA_W{1'b0}} : host_rdo_skid_data;
+  assign host_rdo_skid_last_eff = host_rdo_skid_replace | host_rdo_skid_last;
+  assign host_rdo_skid_user_eff = host_rdo_skid_replace ? USER_TRUNC : host_rdo_skid_user;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_axis_tvalid <= 1'b0;
+      m_axis_tdata <= {AXIS_DATA_W{1'b0}};
+      m_axis_tlast <= 1'b0;
+      m_axis_tuser <= {AXIS_USER_W{1'b0}};
+      host_rdo_skid_valid <= 1'b0;
+      host_rdo_skid_data <= {AXIS_DATA_W{1'b0}};
+      host_rdo_skid_last <= 1'b0;
+      host_rdo_skid_user <= {AXIS_USER_W{1'b0}};
+    end else if (host_rdo_out_ready) begin
+      if (host_rdo_skid_valid) begin
+        m_axis_tvalid <= 1'b1;
+        m_axis_tdata <= host_rdo_skid_data_eff;
+        m_axis_tlast <= host_rdo_skid_last_eff;
+        m_axis_tuser <= host_rdo_skid_user_eff;
+        host_rdo_skid_valid <= 1'b0;
+      end else begin
+        m_axis_tvalid <= host_rdo_push;
+        m_axis_tdata  <= host_rdo_push_data;
+        m_axis_tlast  <= host_rdo_push_last;
+        m_axis_tuser  <= host_rdo_push_user;
+      end
+    end else if (host_rdo_push) begin
+      host_rdo_skid_valid <= 1'b1;
+      host_rdo_skid_data  <= host_rdo_push_data;
+      host_rdo_skid_last  <= host_rdo_push_last;
+      host_rdo_skid_user  <= host_rdo_push_user;
+    end else if (host_rdo_skid_replace) begin
+      host_rdo_skid_data <= host_rdo_skid_data_eff;
+      host_rdo_skid_last <= host_rdo_skid_last_eff;
+      host_rdo_skid_user <= host_rdo_skid_user_eff;
+    end
+  end
+
+  assign host_rdo_active = host_rdo_next_valid | host_rdo_valid | host_rdo_skid_valid |
+      m_axis_tvalid;
+
+endmodule
