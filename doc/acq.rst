@@ -1,0 +1,415 @@
+Acquisition
+===========
+
+Acquisition finds the preamble in the front-end stream, aligns to its
+symbols, estimates the carrier offset and folds the preamble symbols into one
+coherent N-sample symbol for the correlation engine. It also finds the start
+marker and reports where the accumulated grid sits in system time, which the
+timestamp unit needs.
+
+The samples go two ways. A sliding correlator works on the live stream and
+drives detection, chip-phase tracking, the carrier estimate and the marker
+test. The accumulator is fed from a delay buffer, so that when the marker is
+recognized the accumulator is still inside the last preamble symbol and can
+stop cleanly on a grid boundary.
+
+::
+
+   fe_* --> input stage --+--> chip sums --> correlator --> detect/track --> carrier, marker
+                          |                                      |               |
+                          +--> delay buffer --> sample queue --> accumulator     v
+                               (one-port RAM)   (slips)          (16 banks)   frame control
+
+The unit is split into ``sfu_acq`` (top), ``sfu_acq_corr`` (chip sums and
+correlator, with ``sfu_acq_tree``), ``sfu_acq_detect``, ``sfu_acq_cfo``,
+``sfu_acq_delay``, ``sfu_acq_grid``, ``sfu_acq_accum``, ``sfu_acq_ctrl`` and
+the two-stage multiplier ``sfu_acq_mul``. Constants are in ``sfu_acq.vh``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``fe_valid``, ``fe_i0``, ``fe_q0``, ``fe_i1``, ``fe_q1``
+     - in
+     - 1, 4 × 10
+     - Sample pair, lane 0 earlier. A pair without ``fe_valid`` counts as zero.
+   * - ``fe_time``
+     - in
+     - 40
+     - System time of lane 0 of the pair.
+   * - ``cfg_rx_enable``
+     - in
+     - 1
+     - The unit searches while high.
+   * - ``cfg_det_factor``
+     - in
+     - 8
+     - Detection threshold over the noise floor, unsigned Q4.4.
+   * - ``cfg_det_symbols``
+     - in
+     - 4
+     - Symbols M in a row for detection, 0 means 3.
+   * - ``cfg_cfo_symbols``
+     - in
+     - 4
+     - Products K in the carrier estimate, 0 means 8.
+   * - ``cfg_drift_ratio``
+     - in
+     - 16
+     - fs/fc in Q0.16 (10082 for 1 GS/s at 6.5 GHz).
+   * - ``cfg_acc_symbols``
+     - in
+     - 11
+     - Symbols Kacc to accumulate, 0 or more than 1,024 means 1,024.
+   * - ``cfg_min_acc``
+     - in
+     - 11
+     - Fewest accumulated symbols for an OK frame, 0 means 1.
+   * - ``cfg_marker_frac``
+     - in
+     - 8
+     - Marker fraction, unsigned Q0.8.
+   * - ``cfg_guard``
+     - in
+     - log2 N
+     - Guard G in samples, 0 means N/8, values above N/4 act as N/4.
+   * - ``host_code``
+     - in
+     - N/2
+     - Chip k in bits 2k+1:2k, 01 is +1, 11 is −1, 00 and 10 are 0.
+   * - ``host_rx_reset``
+     - in
+     - 1
+     - Receive-path reset pulse.
+   * - ``tsu_rx_suspend``
+     - in
+     - 1
+     - The unit is idle while high.
+   * - ``acq_dc_freeze``
+     - out
+     - 1
+     - High from b0 until the frame ends.
+   * - ``acq_nco_clear``
+     - out
+     - 1
+     - Pulses when a new search starts.
+   * - ``acq_nco_add``, ``acq_nco_step``
+     - out
+     - 1, 28
+     - Adds the signed step to the NCO word.
+   * - ``acq_state``
+     - out
+     - 3
+     - 0 idle, 1 search, 2 detected and estimating, 3 accumulating, 4 waiting for the engine.
+   * - ``acq_busy``
+     - out
+     - 1
+     - High from detection until an error frame_done, or until release of an OK frame.
+   * - ``acq_frame_done``
+     - out
+     - 1
+     - One-cycle pulse, the frame outputs below are valid with it.
+   * - ``acq_frame_status``
+     - out
+     - 4
+     - ``ST_OK`` or an error code.
+   * - ``acq_b0_time``
+     - out
+     - 40
+     - System time of grid sample 0 of grid symbol 0.
+   * - ``acq_marker_symbol``
+     - out
+     - 11
+     - jm, the grid symbol that holds the start of the marker.
+   * - ``acq_slip_sum``
+     - out
+     - 16
+     - Signed sum of S(j) over the accumulated symbols.
+   * - ``acq_acc_ready``
+     - out
+     - 1
+     - The engine owns the banks.
+   * - ``acq_acc_count``
+     - out
+     - 11
+     - Kused, held while ``acq_acc_ready`` is high.
+   * - ``fft_acc_rd_en``, ``fft_acc_rd_addr``
+     - in
+     - 1, 16 × (log2 N − 4)
+     - Engine read, bank b address in bits b·BANK_AW and up.
+   * - ``acq_acc_rd_data``
+     - out
+     - 16 × 2 × ACC_WIDTH
+     - Bank b word in bits b·ACC_WORD_W and up, one cycle after the read.
+   * - ``fft_acc_release``
+     - in
+     - 1
+     - Returns the banks to acquisition.
+
+Normal operation
+----------------
+
+Sample numbering
+~~~~~~~~~~~~~~~~
+
+The unit registers each pair together with ``fe_time``, and all timing below
+counts from that register. A free-running cycle counter modulo N/2 gives
+each pair its place in a symbol. Sample 2c + l of the stream is lane l of
+cycle c, and chip c/2 is the sum of samples 4(c/2) to 4(c/2) + 3, so chip
+boundaries always fall on lane 0.
+
+Correlator
+~~~~~~~~~~
+
+Every two cycles a chip sum (12 bits per component) enters a line of the
+last N/4 chips. Since the line moves only once per chip, we correlate the
+older half of the taps in the first cycle and the newer half in the second,
+each through one 128-input ternary adder tree per component at N = 1,024.
+The trees register every two adder levels, so a tree has four stages. The
+halves are added and the magnitude is taken as max + min/2 of \|I\| and \|Q\|.
+An output belongs to chip phase p, the index modulo N/4 of the newest chip
+in its window, and a window that lines up with a symbol starts at sample
+4(p + 1) modulo N.
+
+Detection and tracking
+~~~~~~~~~~~~~~~~~~~~~~
+
+We sum the magnitudes over each window of N/4 chip phases. The mean of one
+window is the floor for the next, and the threshold is ``cfg_det_factor``
+times that floor. Each window keeps its peak phase. A peak above the
+threshold whose phase is within one chip of the previous window's peak adds
+one to a count, and when the count reaches M the frame is detected at that
+phase. Detection is only allowed once two full windows have passed since the
+search started, and never while the engine owns the banks, so a new frame
+that arrives then simply waits in search.
+
+After detection we look at the tracked phase p and its neighbours p − 1 and
+p + 1 once per symbol. The largest of the three becomes the new p (the centre
+wins ties), and its complex correlation c(j) goes to the carrier and marker
+logic. When the picked magnitude is at or below the threshold in two symbols
+in a row before the marker, the frame ends with ``ST_RX_LOST_LOCK``.
+
+Carrier estimate and tracking loop
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We keep the top 15 bits of each tracked correlation and form
+c(j)·conj(c(j−1)) with two-stage multipliers. The first K products, each
+shifted right by 4, are summed, and an iterative CORDIC gives the angle a in
+turns scaled by 2^20 in 20 cycles. The step a·2^8/N (an arithmetic shift) is
+added to the NCO word with ``acq_nco_add``. The step is in turns per sample
+scaled by 2^28, so a remote clock 20 ppm fast at 6.5 GHz gives a step near
++34,900.
+
+A single estimate over K symbols leaves a residual of a few milliradians per
+symbol, which spoils a long accumulation. So during accumulation we run the
+same CORDIC on every symbol's own product and add a quarter of its step
+(a·2^8/N/4) to the NCO, a first-order frequency loop. A product with a
+negative real part (the marker, or a noise hit) is skipped. The loop leaves
+the slip prediction alone, which follows the first estimate only. In the unit test
+at N = 1,024, ±20 ppm, 1,011 symbols and a noise deviation of 25 per
+component, the loop raised the phase coherence of the accumulated pulse
+from 0.56 to 0.93.
+
+Grid and b0
+~~~~~~~~~~~
+
+Once the first step is out we wait 32 cycles, which covers the front-end
+latency from ``acq_nco_add`` to the derotated output, and then b0 is the
+next cycle whose place in the symbol is
+
+   (4(p + 1) − G') / 2 modulo N/2, with G' = G rounded up to even.
+
+Sample b0 is therefore lane 0 and lies G' samples ahead of the aligned
+symbol boundary, and ``acq_b0_time`` is the ``fe_time`` of that cycle, a
+multiple of 128. The symbol boundary is only known to a chip, so the true
+symbol start lies 0 to 3 samples after b0 + G' when there is no drift.
+
+Delay buffer and slips
+~~~~~~~~~~~~~~~~~~~~~~
+
+The delay buffer stores eight samples per word in one ``sfu_ram_sp`` of
+N/4 words. A word is written every fourth cycle and the other cycles read
+words into a queue of 20 samples. The queue hands the accumulator two
+samples per cycle for grid indices (2m, 2m + 1), so lane 0 always lands on
+an even index. The delay is
+
+   D = 8·floor((N + G + 115) / 8) + 4 samples,
+
+which is N + G plus room for the marker decision (64 samples), a margin of
+48 samples and the rounding to words. The read side is restarted with the
+guard at every search start.
+
+The sample clock and the carrier come from one crystal, so the carrier step
+also gives the timing drift. With step s and ratio R = ``cfg_drift_ratio``
+the drift per symbol is d = (s·R) >> (20 − log2 N) in units of 2^-24 sample,
+which is the angle in turns times fs/fc. The grid keeps a residual e, zero at
+b0, and at each later boundary j
+
+* e becomes e − d,
+* if e > 2^23, S(j) = S(j−1) + 1 and e drops by 2^24,
+* if e < −2^23, S(j) = S(j−1) − 1 and e grows by 2^24,
+* otherwise S(j) = S(j−1).
+
+A rise of S is a drop, so the queue consumes three samples in the last cycle
+of symbol j − 1, and a fall is a repeat, so it consumes one. A positive
+carrier step (a remote clock fast against ours) makes symbols arrive early,
+so it gives repeats and a negative S. A negative step gives drops. Grid
+index n of grid symbol j then receives the sample b0 + j·N + S(j) + n. The
+buffer has room for a net slip of at least 64 samples beyond the delay at
+any N from 256 on.
+
+Accumulator
+~~~~~~~~~~~
+
+Index n lives in bank n[3:0] ⊕ n[7:4] ⊕ n[9:8] (the XOR of the 4-bit digits
+of n) at address n >> 4, in 16 ``sfu_ram_1r1w`` banks of N/16 words. A word is
+{Q, I} with ACC_WIDTH bits each, I in the low half. The pair of a cycle
+differs only in bit 0, so its two reads always hit two different banks. The
+reads are issued in the cycle after the pair leaves the queue, the saturating
+sums are formed in the next cycle and written in the one after, two cycles
+after the read. The same index comes back only after N/2 cycles. Grid
+symbol 0 writes the samples sign-extended without reading, and later symbols
+add to what is stored. Symbols after Kacc are not written, but the grid
+keeps counting and slipping so that jm stays exact.
+
+Marker and the end of a frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The marker test is
+
+   Re(c(j)·conj(c(j−1))) + ``cfg_marker_frac`` · (\|c(j−1)\|² >> 8) < 0
+
+on the 15-bit values, with \|c(j−1)\|² computed one symbol ahead. After the
+marker the grid runs on to the next boundary, and jm is the index of the
+grid symbol that would start there. The last accumulated symbol is jm − 1
+unless Kacc was reached earlier, so Kused = min(jm, Kacc). The accumulator
+drains for four cycles, then ``acq_frame_done`` pulses. With Kused at least
+``cfg_min_acc`` the status is ``ST_OK`` and ``acq_acc_ready`` rises in the
+same cycle as ``acq_frame_done``. It stays high until ``fft_acc_release`` or
+``host_rx_reset``, and no accumulator read or write happens meanwhile.
+Otherwise the status is ``ST_RX_SHORT_PREAMBLE`` and the banks stay with
+acquisition. Every ``acq_frame_done`` comes with ``acq_nco_clear`` and a new
+search.
+
+Frame results
+-------------
+
+For an ``ST_OK`` frame the outputs mean the following.
+
+* b0 (``acq_b0_time``) is the system time at the ADC port of grid sample 0
+  of grid symbol 0. It is exact, because it is the ``fe_time`` of that
+  sample.
+* jm (``acq_marker_symbol``) counts grid symbols from 0 at b0. Grid symbol
+  jm starts at sample b0 + jm·N + S(jm), G' samples (0 to 3 more with the
+  chip rounding) before the marker starts.
+* The slip sum (``acq_slip_sum``) is the sum of S(j) for j = 0 to Kused − 1.
+  The accumulated symbol sits on average S̄ = sum/Kused samples after the
+  fixed grid.
+
+So the marker starts at b0 + jm·N + S(jm) + G' + f samples, with the chip
+rounding f from 0 to 3, and the first path that the detector finds at index
+p of the CIR includes G' + f. In the unit test b0 + G' + jm·N + S(jm) was
+within 0 to −3.2 samples of the true marker start at all tested offsets.
+
+Error exits
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Status
+     - Other outputs
+   * - Tracked magnitude at or below the threshold in two symbols in a row before the marker
+     - ``ST_RX_LOST_LOCK``
+     - zero
+   * - No marker in the 1,024 tracked symbols after detection
+     - ``ST_RX_MARKER_TIMEOUT``
+     - zero
+   * - Marker before b0, during the carrier estimate
+     - ``ST_RX_SHORT_PREAMBLE``
+     - zero
+   * - Marker after b0 with Kused below ``cfg_min_acc``
+     - ``ST_RX_SHORT_PREAMBLE``
+     - jm, Kused and the slip sum as for OK
+   * - ``cfg_rx_enable`` low, ``tsu_rx_suspend`` high or ``host_rx_reset`` after detection
+     - ``ST_RX_ABORTED``
+     - zero
+
+A search that is stopped produces no ``acq_frame_done``. The unit is idle
+while ``cfg_rx_enable`` is low or ``tsu_rx_suspend`` is high, and
+``acq_nco_clear`` pulses with the new search in the cycle after both allow
+it. ``host_rx_reset`` also drops ``acq_acc_ready`` and clears ``acq_acc_count``,
+``acq_b0_time``, ``acq_marker_symbol`` and ``acq_slip_sum``. The bank contents are kept, which does no harm because
+the first symbol of the next frame writes rather than adds.
+
+Latencies and overhead
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Value
+   * - Engine read to ``acq_acc_rd_data``
+     - 1 cycle
+   * - ``acq_nco_add`` to b0
+     - at least 32 cycles, then up to one symbol to the next boundary
+   * - Marker decision before the grid boundary of jm, no drift
+     - 41 cycles at N = 256 without drift, less half the drift since b0 in samples when the marker is late
+   * - Marker start to ``acq_frame_done`` of an OK frame
+     - D/2 − G'/2 + 6 cycles (576 at N = 1,024 and 192 at N = 256 with the default guard)
+   * - Preamble symbols spent before grid symbol 0
+     - M + K + 2, which is 13 with the defaults
+
+The overhead means that a frame must carry 13 more preamble symbols than it
+accumulates. With the specification's longest preamble of 1,024 symbols and
+the marker timeout of 1,024 tracked symbols, at most 1,011 symbols are
+accumulated, so a Kacc of 1,024 ends on the marker.
+
+Limits
+------
+
+* N must be 256 or more, because the NCO step must fit 20 bits for the drift
+  multiplier.
+* The front end must apply an NCO step within 32 cycles.
+* The correlation enters the carrier and marker products through its top
+  15 bits, so a very weak signal gives a coarse estimate.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/acq``) generates frames from a random code
+(the best of 64 draws by periodic sidelobes), with a one-sample triangular
+pulse per chip, a carrier and sample-clock offset, Gaussian noise and a
+front-end model with the NCO. It checks the status of every frame, b0 on a
+cycle, the marker placement, Kused, the slip sum against its own slip model
+from the observed step, and every accumulator word against its own
+saturating sum of the recorded samples. The bound checker
+``sfu_acq_checker`` asserts bank pairs, no accumulator access while the
+engine owns it, the ownership handshake, single-cycle frame_done with a
+valid status, and the queue fill. These runs passed:
+
+* N = 256, 512 and 1,024 (seeds 1 to 7): clean, marker-ended, ±20 ppm,
+  10 ppm, short preamble during the estimate and below the minimum, lost
+  lock, receive-path reset, suspend and disable in mid-accumulation, a block
+  reset (``rst_n``) in mid-accumulation followed at once by a new frame, one
+  accumulated symbol, a frame arriving while the banks are held, and the
+  marker timeout.
+* N = 256 and 1,024 with ``+LONG``: 1,011 accumulated symbols at +20 and
+  −20 ppm (slip sums ±10,456 at N = 1,024).
+* N = 256 with ACC_WIDTH = 14 and a pulse amplitude of 480, where the
+  accumulator saturates.
+* N = 256 and 1,024 from a random initial state of ``sfu_acq``.
+* The same testbench built with Verilator at N = 256.
+
+The file list is ``dv/unit/acq/tb_acq.f`` with top ``tb_acq``, and the
+simulator commands are in ``tools/``. The parameter ``FFT_N`` and the plusargs
+``+LONG`` and ``+NOISE=sigma`` select the other cases. The testbench prints
+PASS or FAIL and ends with an error on any failed check or assertion.

@@ -1,0 +1,341 @@
+// Carrier estimate and marker test on the tracked correlation.
+// Every tracked symbol we form c(j) * conj(c(j-1)) from the top bits of the
+// correlation. Its real part is held against the marker fraction of
+// |c(j-1)|^2, and the first K products are summed and turned into an angle
+// by an iterative CORDIC, which gives the NCO step per sample.
+
+module sfu_acq_cfo #(
+    parameter FFT_N = 1024,
+    parameter ACC_WIDTH = 20
+) (
+    clk,
+    rst_n,
+    cfo_restart,
+    cfg_cfo_symbols,
+    cfg_marker_frac,
+    trk_valid,
+    trk_i,
+    trk_q,
+    marker_hit,
+    cfo_track,
+    cfo_done,
+    cfo_step,
+    cfo_update,
+    cfo_update_step
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_acq.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfo_restart;
+  input wire [3:0] cfg_cfo_symbols;
+  input wire [FACTOR_W-1:0] cfg_marker_frac;
+  input wire trk_valid;
+  // Only the top bits of the correlation enter the products.
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [ACQ_CORR_W-1:0] trk_i;
+  input wire [ACQ_CORR_W-1:0] trk_q;
+  // verilator lint_on UNUSEDSIGNAL
+  output reg marker_hit;
+  input wire cfo_track;
+  output reg cfo_done;
+  output reg signed [NCO_W-1:0] cfo_step;
+  output reg cfo_update;
+  output reg signed [NCO_W-1:0] cfo_update_step;
+
+  localparam PROD_SHIFT = ACQ_CORR_W - ACQ_PROD_IN_W;
+  localparam MUL_W = 2 * ACQ_PROD_IN_W;
+  localparam ITER_W = 5;
+
+  // arctan(2^-i) in turns scaled by 2^20
+  function [ACQ_ANGLE_W-1:0] cordic_atan;
+    input [ITER_W-1:0] step;
+    begin
+      case (step)
+        5'd0: cordic_atan = 20'd131072;
+        5'd1: cordic_atan = 20'd77376;
+        5'd2: cordic_atan = 20'd40884;
+        5'd3: cordic_atan = 20'd20753;
+        5'd4: cordic_atan = 20'd10417;
+        5'd5: cordic_atan = 20'd5213;
+        5'd6: cordic_atan = 20'd2607;
+        5'd7: cordic_atan = 20'd1304;
+        5'd8: cordic_atan = 20'd652;
+        5'd9: cordic_atan = 20'd326;
+        5'd10: cordic_atan = 20'd163;
+        5'd11: cordic_atan = 20'd81;
+        5'd12: cordic_atan = 20'd41;
+        5'd13: cordic_atan = 20'd20;
+        5'd14: cordic_atan = 20'd10;
+        5'd15: cordic_atan = 20'd5;
+        5'd16: cordic_atan = 20'd3;
+        5'd17: cordic_atan = 20'd1;
+        5'd18: cordic_atan = 20'd1;
+        default: cordic_atan = 20'd0;
+      endcase
+    end
+  endfunction
+
+  // current and previous symbol
+  reg signed [ACQ_PROD_IN_W-1:0] cur_i;
+  reg signed [ACQ_PROD_IN_W-1:0] cur_q;
+  reg signed [ACQ_PROD_IN_W-1:0] prev_i;
+  reg signed [ACQ_PROD_IN_W-1:0] prev_q;
+  reg have_prev;
+  reg [5:0] prod_pipe;
+  reg [3:0] pair_pipe;
+
+  always @(posedge clk) begin
+    if (trk_valid) begin
+      cur_i  <= trk_i[ACQ_CORR_W-1:PROD_SHIFT];
+      cur_q  <= trk_q[ACQ_CORR_W-1:PROD_SHIFT];
+      prev_i <= cur_i;
+      prev_q <= cur_q;
+    end
+  end
+
+  // products
+  wire signed [MUL_W-1:0] ii_product;
+  wire signed [MUL_W-1:0] qq_product;
+  wire signed [MUL_W-1:0] qi_product;
+  wire signed [MUL_W-1:0] iq_product;
+  wire signed [MUL_W-1:0] ipow_product;
+  wire signed [MUL_W-1:0] qpow_product;
+
+  sfu_acq_mul #(
+      .A_W(ACQ_PROD_IN_W),
+      .B_W(ACQ_PROD_IN_W)
+  ) u_mul_ii (
+      .clk(clk),
+      .mul_a(cur_i),
+      .mul_b(prev_i),
+      .mul_product(ii_product)
+  );
+
+  sfu_acq_mul #(
+      .A_W(ACQ_PROD_IN_W),
+      .B_W(ACQ_PROD_IN_W)
+  ) u_mul_qq (
+      .clk(clk),
+      .mul_a(cur_q),
+      .mul_b(prev_q),
+      .mul_product(qq_product)
+  );
+
+  sfu_acq_mul #(
+      .A_W(ACQ_PROD_IN_W),
+      .B_W(ACQ_PROD_IN_W)
+  ) u_mul_qi (
+      .clk(clk),
+      .mul_a(cur_q),
+      .mul_b(prev_i),
+      .mul_product(qi_product)
+  );
+
+  sfu_acq_mul #(
+      .A_W(ACQ_PROD_IN_W),
+      .B_W(ACQ_PROD_IN_W)
+  ) u_mul_iq (
+      .clk(clk),
+      .mul_a(cur_i),
+      .mul_b(prev_q),
+      .mul_product(iq_product)
+  );
+
+  sfu_acq_mul #(
+      .A_W(ACQ_PROD_IN_W),
+      .B_W(ACQ_PROD_IN_W)
+  ) u_mul_ipow (
+      .clk(clk),
+      .mul_a(cur_i),
+      .mul_b(cur_i),
+      .mul_product(ipow_product)
+  );
+
+  sfu_acq_mul #(
+      .A_W(ACQ_PROD_IN_W),
+      .B_W(ACQ_PROD_IN_W)
+  ) u_mul_qpow (
+      .clk(clk),
+      .mul_a(cur_q),
+      .mul_b(cur_q),
+      .mul_product(qpow_product)
+  );
+
+  // sums of products
+  reg signed [ACQ_PROD_W-1:0] dot_re_s3;
+  reg signed [ACQ_PROD_W-1:0] dot_im_s3;
+  // verilator lint_off UNUSEDSIGNAL
+  reg [ACQ_PROD_W-1:0] power_s3;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    dot_re_s3 <= ii_product + qq_product;
+    dot_im_s3 <= qi_product - iq_product;
+    power_s3  <= ipow_product + qpow_product;
+  end
+
+  // marker threshold from the previous power
+  wire [ACQ_PROD_W-ACQ_POWER_SHIFT-1:0] power_scaled = power_s3[ACQ_PROD_W-1:ACQ_POWER_SHIFT];
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [ACQ_PROD_W-ACQ_POWER_SHIFT+FACTOR_W+1:0] marker_product;
+  // verilator lint_on UNUSEDSIGNAL
+  reg signed [ACQ_PROD_W:0] marker_limit;
+  wire signed [ACQ_PROD_W:0] marker_sum = dot_re_s3 + marker_limit;
+
+  sfu_acq_mul #(
+      .A_W(ACQ_PROD_W - ACQ_POWER_SHIFT + 1),
+      .B_W(FACTOR_W + 1)
+  ) u_mul_marker (
+      .clk(clk),
+      .mul_a({1'b0, power_scaled}),
+      .mul_b({1'b0, cfg_marker_frac}),
+      .mul_product(marker_product)
+  );
+
+  // carrier sums
+  reg [3:0] cfo_needed;
+  reg [3:0] cfo_count;
+  reg signed [ACQ_PROD_W-1:0] sum_re;
+  reg signed [ACQ_PROD_W-1:0] sum_im;
+  reg cordic_busy;
+  reg cordic_last;
+  reg cordic_start;
+  reg loop_run;
+  reg [ITER_W-1:0] cordic_iter;
+  reg signed [ACQ_CORDIC_W-1:0] cordic_x;
+  reg signed [ACQ_CORDIC_W-1:0] cordic_y;
+  reg signed [ACQ_ANGLE_W-1:0] cordic_z;
+
+  wire pair_ready = prod_pipe[3] && pair_pipe[3];
+  wire signed [ACQ_PROD_W-1:0] sum_re_next = sum_re + (dot_re_s3 >>> ACQ_CFO_SHIFT);
+  wire signed [ACQ_PROD_W-1:0] sum_im_next = sum_im + (dot_im_s3 >>> ACQ_CFO_SHIFT);
+
+  always @(posedge clk) begin
+    if (prod_pipe[5]) begin
+      marker_limit <= marker_product[ACQ_PROD_W:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have_prev <= 1'b0;
+      prod_pipe <= 6'd0;
+      pair_pipe <= 4'd0;
+      marker_hit <= 1'b0;
+      cfo_needed <= ACQ_CFO_DEFAULT;
+      cfo_count <= 4'd0;
+      sum_re <= {ACQ_PROD_W{1'b0}};
+      sum_im <= {ACQ_PROD_W{1'b0}};
+      cordic_start <= 1'b0;
+      loop_run <= 1'b0;
+    end else begin
+      prod_pipe <= {prod_pipe[4:0], trk_valid && !cfo_restart};
+      pair_pipe <= {pair_pipe[2:0], trk_valid && have_prev && !cfo_restart};
+      marker_hit <= 1'b0;
+      cordic_start <= 1'b0;
+      if (cfo_restart) begin
+        have_prev <= 1'b0;
+        prod_pipe <= 6'd0;
+        pair_pipe <= 4'd0;
+        cfo_needed <= (cfg_cfo_symbols == 4'd0) ? ACQ_CFO_DEFAULT : cfg_cfo_symbols;
+        cfo_count <= 4'd0;
+        sum_re <= {ACQ_PROD_W{1'b0}};
+        sum_im <= {ACQ_PROD_W{1'b0}};
+      end else begin
+        if (trk_valid) begin
+          have_prev <= 1'b1;
+        end
+        if (pair_ready) begin
+          marker_hit <= marker_sum[ACQ_PROD_W];
+          if (cfo_count != cfo_needed) begin
+            sum_re <= sum_re_next;
+            sum_im <= sum_im_next;
+            cfo_count <= cfo_count + 4'd1;
+            cordic_start <= (cfo_count + 4'd1 == cfo_needed);
+            loop_run <= 1'b0;
+          end else if (cfo_track && !marker_sum[ACQ_PROD_W] && !dot_re_s3[ACQ_PROD_W-1]) begin
+            // one symbol's rotation for the tracking loop
+            sum_re <= dot_re_s3;
+            sum_im <= dot_im_s3;
+            cordic_start <= 1'b1;
+            loop_run <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Vectoring CORDIC, one micro-rotation per cycle. A vector in the left
+  // half-plane is first turned by half a turn so the iterations converge.
+  wire signed [ACQ_CORDIC_W-1:0] shifted_x = cordic_x >>> cordic_iter;
+  wire signed [ACQ_CORDIC_W-1:0] shifted_y = cordic_y >>> cordic_iter;
+  wire signed [ACQ_ANGLE_W-1:0] atan_step = cordic_atan(cordic_iter);
+  wire signed [ACQ_CORDIC_W-1:0] start_x = {sum_re[ACQ_PROD_W-1], sum_re};
+  wire signed [ACQ_CORDIC_W-1:0] start_y = {sum_im[ACQ_PROD_W-1], sum_im};
+  wire signed [NCO_W-1:0] angle_ext = {cordic_z, {(NCO_W - ACQ_ANGLE_W) {1'b0}}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cordic_busy <= 1'b0;
+      cordic_iter <= {ITER_W{1'b0}};
+      cordic_x <= {ACQ_CORDIC_W{1'b0}};
+      cordic_y <= {ACQ_CORDIC_W{1'b0}};
+      cordic_z <= {ACQ_ANGLE_W{1'b0}};
+      cordic_last <= 1'b0;
+      cfo_done <= 1'b0;
+      cfo_step <= {NCO_W{1'b0}};
+      cfo_update <= 1'b0;
+      cfo_update_step <= {NCO_W{1'b0}};
+    end else begin
+      cfo_done <= 1'b0;
+      cfo_update <= 1'b0;
+      cordic_last <= 1'b0;
+      if (cfo_restart) begin
+        cordic_busy <= 1'b0;
+      end else if (cordic_start) begin
+        cordic_busy <= 1'b1;
+        cordic_iter <= {ITER_W{1'b0}};
+        if (start_x < 0) begin
+          cordic_x <= -start_x;
+          cordic_y <= -start_y;
+          cordic_z <= {1'b1, {(ACQ_ANGLE_W - 1) {1'b0}}};
+        end else begin
+          cordic_x <= start_x;
+          cordic_y <= start_y;
+          cordic_z <= {ACQ_ANGLE_W{1'b0}};
+        end
+      end else if (cordic_busy) begin
+        if (cordic_y > 0) begin
+          cordic_x <= cordic_x + shifted_y;
+          cordic_y <= cordic_y - shifted_x;
+          cordic_z <= cordic_z + atan_step;
+        end else begin
+          cordic_x <= cordic_x - shifted_y;
+          cordic_y <= cordic_y + shifted_x;
+          cordic_z <= cordic_z - atan_step;
+        end
+        cordic_iter <= cordic_iter + 1'b1;
+        if (cordic_iter == ACQ_CORDIC_STEPS - 1) begin
+          cordic_busy <= 1'b0;
+          cordic_last <= 1'b1;
+        end
+      end
+      if (cordic_last && !cfo_restart) begin
+        if (loop_run) begin
+          cfo_update_step <= angle_ext >>> (LOG2N + ACQ_LOOP_SHIFT);
+          cfo_update <= 1'b1;
+        end else begin
+          cfo_step <= angle_ext >>> LOG2N;
+          cfo_done <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule

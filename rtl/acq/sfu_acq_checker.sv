@@ -1,0 +1,130 @@
+// Handshake and invariant assertions of the acquisition unit, bound to sfu_acq
+
+module sfu_acq_checker #(
+    parameter FFT_N = 1024,
+    parameter ACC_WIDTH = 20
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic host_rx_reset,
+    input logic fft_acc_rd_en,
+    input logic fft_acc_release,
+    input logic acq_frame_done,
+    input logic [3:0] acq_frame_status,
+    input logic [39:0] acq_b0_time,
+    input logic acq_acc_ready,
+    input logic acq_busy,
+    input logic acq_nco_add,
+    input logic acq_dc_freeze,
+    input logic [15:0] acc_bank_rd,
+    input logic [15:0] acc_bank_wr,
+    input logic acc_pending,
+    input logic dly_running,
+    input logic dly_underrun,
+    input logic grid_drop,
+    input logic grid_repeat
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // accumulator banks
+  a_read_pair :
+  assert property ($countones(acc_bank_rd) == 0 || $countones(acc_bank_rd) == 2)
+  else $error("accumulator read touches %0d banks", $countones(acc_bank_rd));
+
+  a_write_pair :
+  assert property ($countones(acc_bank_wr) == 0 || $countones(acc_bank_wr) == 2)
+  else $error("accumulator write touches %0d banks", $countones(acc_bank_wr));
+
+  a_frozen_no_write :
+  assert property (acq_acc_ready |-> acc_bank_wr == 16'd0)
+  else $error("accumulator written while the engine owns it");
+
+  a_frozen_no_read :
+  assert property (acq_acc_ready |-> acc_bank_rd == 16'd0)
+  else $error("accumulator read-modify-write while the engine owns it");
+
+  a_ready_after_drain :
+  assert property ($rose(acq_acc_ready) |-> !acc_pending)
+  else $error("accumulator handed over with writes in flight");
+
+  // ownership handshake
+  a_ready_held :
+  assert property (acq_acc_ready && !fft_acc_release && !host_rx_reset |=> acq_acc_ready)
+  else $error("acc_ready dropped without a release");
+
+  a_ready_with_done :
+  assert property ($rose(acq_acc_ready) |-> acq_frame_done && acq_frame_status == ST_OK)
+  else $error("acc_ready rose without an OK frame_done");
+
+  a_engine_reads_owned :
+  assert property (fft_acc_rd_en |-> acq_acc_ready)
+  else $error("engine read of the accumulator it does not own");
+
+  a_busy_while_ready :
+  assert property (acq_acc_ready |-> acq_busy)
+  else $error("acc_ready without busy");
+
+  // frame results
+  a_done_pulse :
+  assert property (acq_frame_done |=> !acq_frame_done)
+  else $error("frame_done longer than one cycle");
+
+  a_done_status :
+  assert property (acq_frame_done |-> acq_frame_status inside {ST_OK, ST_RX_LOST_LOCK,
+      ST_RX_MARKER_TIMEOUT, ST_RX_SHORT_PREAMBLE, ST_RX_ABORTED})
+  else $error("frame_done with status %0d", acq_frame_status);
+
+  a_b0_on_cycle :
+  assert property (acq_frame_done && acq_frame_status == ST_OK |-> acq_b0_time[6:0] == 7'd0)
+  else $error("b0 time not on a cycle");
+
+  a_nco_add_in_frame :
+  assert property (acq_nco_add |-> acq_busy)
+  else $error("NCO step outside a frame");
+
+  a_freeze_in_frame :
+  assert property (acq_dc_freeze |-> acq_busy)
+  else $error("DC freeze outside a frame");
+
+  // delay queue
+  a_queue_fill :
+  assert property (dly_running |-> !dly_underrun)
+  else $error("delay queue below three samples");
+
+  a_one_slip :
+  assert property (!(grid_drop && grid_repeat))
+  else $error("drop and repeat in one cycle");
+
+endmodule
+
+bind sfu_acq sfu_acq_checker #(
+    .FFT_N(FFT_N),
+    .ACC_WIDTH(ACC_WIDTH)
+) u_acq_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .host_rx_reset(host_rx_reset),
+    .fft_acc_rd_en(fft_acc_rd_en),
+    .fft_acc_release(fft_acc_release),
+    .acq_frame_done(acq_frame_done),
+    .acq_frame_status(acq_frame_status),
+    .acq_b0_time(acq_b0_time),
+    .acq_acc_ready(acq_acc_ready),
+    .acq_busy(acq_busy),
+    .acq_nco_add(acq_nco_add),
+    .acq_dc_freeze(acq_dc_freeze),
+    .acc_bank_rd(acc_bank_rd),
+    .acc_bank_wr(acc_bank_wr),
+    .acc_pending(acc_pending),
+    .dly_running(dly_running),
+    .dly_underrun(dly_underrun),
+    .grid_drop(grid_drop),
+    .grid_repeat(grid_repeat)
+);

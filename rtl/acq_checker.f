@@ -1,0 +1,1 @@
+rtl/acq/sfu_acq_checker.sv
