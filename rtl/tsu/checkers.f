@@ -1,0 +1,1 @@
+rtl/tsu/sfu_tsu_checker.sv
