@@ -1,0 +1,1 @@
+rtl/fpd/sfu_fpd_interp_checker.sv

@@ -1,0 +1,3 @@
+rtl/fpd/sfu_fpd_interp_coef.v
+rtl/fpd/sfu_fpd_interp_mul.v
+rtl/fpd/sfu_fpd_interp_core.v

@@ -1,0 +1,2 @@
+rtl/fpd/sfu_fpd_checker.sv
+rtl/fpd/sfu_fpd_interp_checker.sv

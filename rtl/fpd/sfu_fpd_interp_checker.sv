@@ -1,0 +1,88 @@
+// Assertions for the first-path interpolation core, bound into sfu_fpd_interp_core
+
+module sfu_fpd_interp_checker #(
+    parameter int FFT_N = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic interp_start,
+    input logic [$clog2(FFT_N)-1:0] interp_edge_index,
+    input logic interp_busy,
+    input logic interp_done,
+    input logic [$clog2(FFT_N)+5:0] interp_first_path
+);
+
+  localparam int ACC_WIDTH = 20;
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_fpd_interp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // window of legal results after the edge sample e-1, in 1/64 sample
+  localparam int LOW_OFFSET = (INTERP_FIRST << INTERP_STEP_BITS) - 4;
+  localparam int HIGH_OFFSET = (INTERP_LAST << INTERP_STEP_BITS) + 4;
+
+  logic pending;
+  logic [POS_W-1:0] base_units;
+  logic [POS_W-1:0] offset_units;
+
+  // one operation in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      base_units <= '0;
+    end else begin
+      if (interp_start) begin
+        pending <= 1'b1;
+        base_units <= {interp_edge_index - 1'b1, {TIME_FRAC_W{1'b0}}};
+      end else if (interp_done) begin
+        pending <= 1'b0;
+      end
+    end
+  end
+
+  assign offset_units = interp_first_path - base_units;
+
+  // handshake
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_start |-> !interp_busy);
+  a_busy_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_busy == pending);
+  a_done_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_done |-> pending);
+  a_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_done |=> !interp_done);
+  a_done_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_start |-> ##INTERP_LATENCY interp_done);
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({interp_busy, interp_done}));
+
+  // result inside the searched span
+  a_result_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_done |-> (offset_units >= POS_W'(LOW_OFFSET)) && (offset_units <= POS_W'(HIGH_OFFSET)));
+  a_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_done |-> !$isunknown(
+      interp_first_path
+  ));
+
+  c_done :
+  cover property (@(posedge clk) interp_done);
+  c_back_to_back :
+  cover property (@(posedge clk) interp_done ##1 interp_start);
+
+endmodule
+
+bind sfu_fpd_interp_core sfu_fpd_interp_checker #(
+    .FFT_N(FFT_N)
+) u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .interp_start(interp_start),
+    .interp_edge_index(interp_edge_index),
+    .interp_busy(interp_busy),
+    .interp_done(interp_done),
+    .interp_first_path(interp_first_path)
+);

@@ -1,0 +1,505 @@
+// We place the first path of a frame to 1/64 sample from the six CIR samples around
+// its leading edge. The samples get a common shift so that the largest component
+// fills 16 bits, and a 32-phase, 6-tap FIR puts out one point of a 1/8-sample grid
+// every two cycles, whose magnitude we square. The first local maximum from half a
+// sample before the edge on is refined by a parabola through its neighbours.
+
+module sfu_fpd_interp_core #(
+    parameter FFT_N = 1024
+) (
+    clk,
+    rst_n,
+
+    interp_start,
+    interp_edge_index,
+    interp_samples,
+
+    interp_busy,
+    interp_done,
+    interp_first_path
+);
+
+  // The shared size list also sizes the accumulator, which we never use.
+  localparam ACC_WIDTH = 20;
+
+  // The shared lists hold constants of every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_fpd_interp.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam DIV_STEP_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire interp_start;
+  input wire [LOG2N-1:0] interp_edge_index;
+  input wire [INTERP_TAPS*CIR_WORD_W-1:0] interp_samples;
+
+  output reg interp_busy;
+  output reg interp_done;
+  output reg [POS_W-1:0] interp_first_path;
+
+  // control
+  reg interp_valid_s1;
+  reg interp_valid_s2;
+  reg interp_valid_s3;
+  reg interp_sweep;
+  reg [INTERP_POINT_W-1:0] interp_point;
+  reg interp_half;
+  reg [INTERP_LANE_LAT-1:0] interp_lane_valid;
+  reg [INTERP_LANE_LAT-1:0] interp_lane_half;
+  reg [INTERP_SQUARE_LAT-1:0] interp_square_valid;
+  reg interp_mag_valid;
+  reg [INTERP_POINT_W-1:0] interp_seen;
+  reg interp_searched;
+  reg interp_parabola_valid;
+  reg interp_div_active;
+  reg [DIV_STEP_W-1:0] interp_div_step;
+  reg interp_found;
+
+  // data
+  reg [INTERP_TAPS*CIR_WORD_W-1:0] interp_samples_s1;
+  reg [LOG2N-1:0] interp_base_s1;
+  reg [INTERP_IN_W-1:0] interp_span_s2;
+  reg [INTERP_SHIFT_W-1:0] interp_shift_s3;
+  reg [INTERP_PARTS*INTERP_NORM_W-1:0] interp_norm_s4;
+  wire [INTERP_TAPS*INTERP_COEF_W-1:0] interp_row_s5;
+  // The terms keep product bits 31:14 and the squares never reach bit 31.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*INTERP_SLOTS*INTERP_PRODUCT_W-1:0] interp_product_s7;
+  wire [INTERP_SQUARE_W-1:0] interp_square_s11;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [2*INTERP_THIRD_W-1:0] interp_third_s8;
+  reg [INTERP_THIRD_W-1:0] interp_first_re;
+  reg [INTERP_THIRD_W-1:0] interp_first_im;
+  reg [INTERP_POWER_W-1:0] interp_square_hold;
+  reg [INTERP_FINE_W-1:0] interp_fine_re_s9;
+  reg [INTERP_FINE_W-1:0] interp_fine_im_s9;
+  reg [INTERP_MAG_W-1:0] interp_mag_s12;
+
+  // search state
+  reg [INTERP_MAG_W-1:0] interp_mag_prev;
+  reg [INTERP_MAG_W-1:0] interp_mag_prev2;
+  reg [INTERP_POINT_W-1:0] interp_pick_point;
+  reg [INTERP_MAG_W-1:0] interp_pick_left;
+  reg [INTERP_MAG_W-1:0] interp_pick_mid;
+  reg [INTERP_MAG_W-1:0] interp_pick_right;
+  reg [INTERP_POINT_W-1:0] interp_best_point;
+  reg [INTERP_MAG_W-1:0] interp_best_mag;
+
+  // parabola and divider
+  reg interp_negative;
+  reg [INTERP_MAG_W-1:0] interp_num_abs;
+  reg [INTERP_DEN_W-1:0] interp_den;
+  reg [INTERP_REM_W-1:0] interp_rem;
+  reg [INTERP_REM_W-1:0] interp_divisor;
+  reg [INTERP_QUOT_W-2:0] interp_quotient;
+
+  // ------------------------------------------------------------------
+  // input capture and normalization
+  // ------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_valid_s1 <= 1'b0;
+      interp_valid_s2 <= 1'b0;
+      interp_valid_s3 <= 1'b0;
+    end else begin
+      interp_valid_s1 <= interp_start;
+      interp_valid_s2 <= interp_valid_s1;
+      interp_valid_s3 <= interp_valid_s2;
+    end
+  end
+
+  // The samples stay in these registers until the next start, which the
+  // caller must not give while busy.
+  always @(posedge clk) begin
+    if (interp_start) begin
+      interp_samples_s1 <= interp_samples;
+      interp_base_s1 <= interp_edge_index - 1'b1;
+    end
+  end
+
+  // span of all twelve components
+  reg [INTERP_IN_W-1:0] interp_span;
+  integer part;
+  always @(*) begin
+    interp_span = {INTERP_IN_W{1'b0}};
+    for (part = 0; part < INTERP_PARTS; part = part + 1) begin
+      if (interp_samples_s1[part*INTERP_IN_W+INTERP_IN_W-1]) begin
+        interp_span = interp_span | (~interp_samples_s1[part*INTERP_IN_W+:INTERP_IN_W] + 1'b1);
+      end else begin
+        interp_span = interp_span | interp_samples_s1[part*INTERP_IN_W+:INTERP_IN_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    interp_span_s2 <= interp_span;
+  end
+
+  // shift that brings the top set bit to bit 22
+  reg [INTERP_SHIFT_W-1:0] interp_shift;
+  integer bit_index;
+  always @(*) begin
+    interp_shift = INTERP_NORM_TOP[INTERP_SHIFT_W-1:0];
+    for (bit_index = 0; bit_index < INTERP_NORM_TOP; bit_index = bit_index + 1) begin
+      if (interp_span_s2[bit_index]) begin
+        interp_shift = INTERP_NORM_TOP[INTERP_SHIFT_W-1:0] - bit_index[INTERP_SHIFT_W-1:0];
+      end
+    end
+    if (interp_span_s2[INTERP_IN_W-1:INTERP_NORM_TOP] != {(INTERP_IN_W - INTERP_NORM_TOP) {1'b0}}) begin
+      interp_shift = {INTERP_SHIFT_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    interp_shift_s3 <= interp_shift;
+  end
+
+  // The shifted value always fits 24 bits, because only -2^23 reaches
+  // bit 23 and it comes with a zero shift.
+  genvar norm_part;
+  generate
+    for (norm_part = 0; norm_part < INTERP_PARTS; norm_part = norm_part + 1) begin : g_norm
+      // the low byte falls off
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [INTERP_IN_W-1:0] interp_scaled;
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign interp_scaled = interp_samples_s1[norm_part*INTERP_IN_W+:INTERP_IN_W] <<
+          interp_shift_s3;
+
+      always @(posedge clk) begin
+        if (interp_valid_s3) begin
+          interp_norm_s4[norm_part*INTERP_NORM_W+:INTERP_NORM_W] <=
+              interp_scaled[INTERP_IN_W-1-:INTERP_NORM_W];
+        end
+      end
+    end
+  endgenerate
+
+  // ------------------------------------------------------------------
+  // fine grid sweep, one point every two cycles
+  // ------------------------------------------------------------------
+
+  // Half 0 of a point runs taps 0 to 2 and half 1 taps 3 to 5 through the
+  // same multipliers.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_sweep <= 1'b0;
+      interp_point <= {INTERP_POINT_W{1'b0}};
+      interp_half <= 1'b0;
+      interp_lane_valid <= {INTERP_LANE_LAT{1'b0}};
+      interp_lane_half <= {INTERP_LANE_LAT{1'b0}};
+    end else begin
+      if (interp_valid_s3) begin
+        interp_sweep <= 1'b1;
+        interp_point <= {INTERP_POINT_W{1'b0}};
+        interp_half  <= 1'b0;
+      end else if (interp_sweep) begin
+        interp_half <= ~interp_half;
+        if (interp_half) begin
+          interp_point <= interp_point + 1'b1;
+          if (interp_point == INTERP_POINTS[INTERP_POINT_W-1:0] - 1'b1) begin
+            interp_sweep <= 1'b0;
+          end
+        end
+      end
+      interp_lane_valid <= {interp_lane_valid[INTERP_LANE_LAT-2:0], interp_sweep};
+      interp_lane_half  <= {interp_lane_half[INTERP_LANE_LAT-2:0], interp_half};
+    end
+  end
+
+  sfu_fpd_interp_coef u_coef (
+      .clk(clk),
+      .interp_coef_point(interp_point),
+      .interp_coef_row(interp_row_s5)
+  );
+
+  // tap products
+  wire interp_half_s5 = interp_lane_half[0];
+  genvar slot;
+  generate
+    for (slot = 0; slot < INTERP_SLOTS; slot = slot + 1) begin : g_slot
+      wire [INTERP_COEF_W-1:0] interp_coef;
+      wire [INTERP_NORM_W-1:0] interp_sample_re;
+      wire [INTERP_NORM_W-1:0] interp_sample_im;
+
+      assign interp_coef = interp_half_s5 ?
+          interp_row_s5[(INTERP_SLOTS+slot)*INTERP_COEF_W+:INTERP_COEF_W] :
+          interp_row_s5[slot*INTERP_COEF_W+:INTERP_COEF_W];
+      assign interp_sample_re = interp_half_s5 ?
+          interp_norm_s4[(2*(INTERP_SLOTS+slot))*INTERP_NORM_W+:INTERP_NORM_W] :
+          interp_norm_s4[(2*slot)*INTERP_NORM_W+:INTERP_NORM_W];
+      assign interp_sample_im = interp_half_s5 ?
+          interp_norm_s4[(2*(INTERP_SLOTS+slot)+1)*INTERP_NORM_W+:INTERP_NORM_W] :
+          interp_norm_s4[(2*slot+1)*INTERP_NORM_W+:INTERP_NORM_W];
+
+      sfu_fpd_interp_mul #(
+          .A_W(INTERP_NORM_W),
+          .B_W(INTERP_COEF_W)
+      ) u_mul_re (
+          .clk(clk),
+          .interp_mul_a(interp_sample_re),
+          .interp_mul_b(interp_coef),
+          .interp_mul_product_s2(interp_product_s7[(2*slot)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
+      );
+
+      sfu_fpd_interp_mul #(
+          .A_W(INTERP_NORM_W),
+          .B_W(INTERP_COEF_W)
+      ) u_mul_im (
+          .clk(clk),
+          .interp_mul_a(interp_sample_im),
+          .interp_mul_b(interp_coef),
+          .interp_mul_product_s2(interp_product_s7[(2*slot+1)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
+      );
+    end
+  endgenerate
+
+  // Terms drop the 14 coefficient fraction bits by truncation. Component c
+  // of slot i sits at product index 2i+c.
+  genvar component;
+  generate
+    for (component = 0; component < 2; component = component + 1) begin : g_component
+      wire signed [INTERP_TERM_W-1:0] interp_term0;
+      wire signed [INTERP_TERM_W-1:0] interp_term1;
+      wire signed [INTERP_TERM_W-1:0] interp_term2;
+
+      assign interp_term0 = interp_product_s7[(0+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term1 = interp_product_s7[(2+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term2 = interp_product_s7[(4+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+
+      always @(posedge clk) begin
+        interp_third_s8[component*INTERP_THIRD_W+:INTERP_THIRD_W] <=
+            {{2{interp_term0[INTERP_TERM_W-1]}}, interp_term0} +
+            {{2{interp_term1[INTERP_TERM_W-1]}}, interp_term1} +
+            {{2{interp_term2[INTERP_TERM_W-1]}}, interp_term2};
+      end
+    end
+  endgenerate
+
+  // fine point value, quarter scale
+  wire interp_valid_s8 = interp_lane_valid[INTERP_LANE_LAT-1];
+  wire interp_half_s8 = interp_lane_half[INTERP_LANE_LAT-1];
+  wire signed [INTERP_THIRD_W-1:0] interp_third_re = interp_third_s8[0+:INTERP_THIRD_W];
+  wire signed [INTERP_THIRD_W-1:0] interp_third_im = interp_third_s8[INTERP_THIRD_W+:INTERP_THIRD_W];
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [INTERP_SUM_W-1:0] interp_sum_re;
+  wire signed [INTERP_SUM_W-1:0] interp_sum_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign interp_sum_re = {interp_first_re[INTERP_THIRD_W-1], interp_first_re} +
+      {interp_third_re[INTERP_THIRD_W-1], interp_third_re};
+  assign interp_sum_im = {interp_first_im[INTERP_THIRD_W-1], interp_first_im} +
+      {interp_third_im[INTERP_THIRD_W-1], interp_third_im};
+
+  always @(posedge clk) begin
+    if (interp_valid_s8 && !interp_half_s8) begin
+      interp_first_re <= interp_third_re;
+      interp_first_im <= interp_third_im;
+    end
+  end
+
+  // The table's row sums keep the sum below 2^17, so bits 17:2 hold it.
+  always @(posedge clk) begin
+    if (interp_valid_s8 && interp_half_s8) begin
+      interp_fine_re_s9 <= interp_sum_re[INTERP_FINE_SHIFT+:INTERP_FINE_W];
+      interp_fine_im_s9 <= interp_sum_im[INTERP_FINE_SHIFT+:INTERP_FINE_W];
+    end
+  end
+
+  // squared magnitude, real part first on one squarer
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_square_valid <= {INTERP_SQUARE_LAT{1'b0}};
+      interp_mag_valid <= 1'b0;
+    end else begin
+      interp_square_valid <= {
+        interp_square_valid[INTERP_SQUARE_LAT-2:0], interp_valid_s8 && interp_half_s8
+      };
+      interp_mag_valid <= interp_square_valid[INTERP_SQUARE_LAT-1];
+    end
+  end
+
+  wire [INTERP_FINE_W-1:0] interp_square_in = interp_square_valid[0] ? interp_fine_re_s9 :
+      interp_fine_im_s9;
+
+  sfu_fpd_interp_mul #(
+      .A_W(INTERP_FINE_W),
+      .B_W(INTERP_FINE_W)
+  ) u_square (
+      .clk(clk),
+      .interp_mul_a(interp_square_in),
+      .interp_mul_b(interp_square_in),
+      .interp_mul_product_s2(interp_square_s11)
+  );
+
+  always @(posedge clk) begin
+    if (interp_square_valid[INTERP_SQUARE_LAT-2]) begin
+      interp_square_hold <= interp_square_s11[INTERP_POWER_W-1:0];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [INTERP_POWER_W-1:0] interp_power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign interp_power = interp_square_hold + interp_square_s11[INTERP_POWER_W-1:0];
+
+  always @(posedge clk) begin
+    if (interp_square_valid[INTERP_SQUARE_LAT-1]) begin
+      interp_mag_s12 <= interp_power[INTERP_POWER_W-1:INTERP_MAG_SHIFT];
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // first local maximum
+  // ------------------------------------------------------------------
+
+  // Point j arriving decides candidate j-1 against both neighbours. The
+  // last point is 31, so candidates stop at 30 without a check.
+  wire [INTERP_POINT_W-1:0] interp_candidate = interp_seen - 1'b1;
+  wire interp_in_range = (interp_seen > INTERP_FIRST[INTERP_POINT_W-1:0]);
+  wire interp_is_peak = (interp_mag_prev > interp_mag_prev2) && (interp_mag_prev >= interp_mag_s12);
+  wire interp_last_point = (interp_seen == INTERP_POINTS[INTERP_POINT_W-1:0] - 1'b1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_seen <= {INTERP_POINT_W{1'b0}};
+      interp_searched <= 1'b0;
+      interp_found <= 1'b0;
+      interp_mag_prev <= {INTERP_MAG_W{1'b0}};
+      interp_mag_prev2 <= {INTERP_MAG_W{1'b0}};
+      interp_pick_point <= {INTERP_POINT_W{1'b0}};
+      interp_pick_left <= {INTERP_MAG_W{1'b0}};
+      interp_pick_mid <= {INTERP_MAG_W{1'b0}};
+      interp_pick_right <= {INTERP_MAG_W{1'b0}};
+      interp_best_point <= {INTERP_POINT_W{1'b0}};
+      interp_best_mag <= {INTERP_MAG_W{1'b0}};
+    end else begin
+      interp_searched <= 1'b0;
+
+      if (interp_valid_s3) begin
+        interp_seen  <= {INTERP_POINT_W{1'b0}};
+        interp_found <= 1'b0;
+      end else if (interp_mag_valid) begin
+        interp_seen <= interp_seen + 1'b1;
+        interp_mag_prev <= interp_mag_s12;
+        interp_mag_prev2 <= interp_mag_prev;
+        interp_searched <= interp_last_point;
+
+        // first peak wins
+        if (interp_in_range && interp_is_peak && !interp_found) begin
+          interp_found <= 1'b1;
+          interp_pick_point <= interp_candidate;
+          interp_pick_left <= interp_mag_prev2;
+          interp_pick_mid <= interp_mag_prev;
+          interp_pick_right <= interp_mag_s12;
+        end
+
+        // largest candidate, kept in case there is no peak
+        if (interp_in_range && ((interp_candidate == INTERP_FIRST[INTERP_POINT_W-1:0]) ||
+                                (interp_mag_prev > interp_best_mag))) begin
+          interp_best_point <= interp_candidate;
+          interp_best_mag   <= interp_mag_prev;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // parabola fraction
+  // ------------------------------------------------------------------
+
+  wire signed [INTERP_NUM_W-1:0] interp_num;
+  wire [INTERP_DEN_W-1:0] interp_den_next;
+  assign interp_num = {1'b0, interp_pick_right} - {1'b0, interp_pick_left};
+  assign interp_den_next = {interp_pick_mid, 1'b0} - {2'b00, interp_pick_left} -
+      {2'b00, interp_pick_right};
+
+  // restoring step, quotient bit 2 first
+  wire [INTERP_REM_W-1:0] interp_trial_divisor = interp_divisor << interp_div_step;
+  wire interp_fits = (interp_rem >= interp_trial_divisor);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_parabola_valid <= 1'b0;
+      interp_negative <= 1'b0;
+      interp_num_abs <= {INTERP_MAG_W{1'b0}};
+      interp_den <= {INTERP_DEN_W{1'b0}};
+      interp_div_active <= 1'b0;
+      interp_div_step <= {DIV_STEP_W{1'b0}};
+      interp_rem <= {INTERP_REM_W{1'b0}};
+      interp_divisor <= {INTERP_REM_W{1'b0}};
+      interp_quotient <= {(INTERP_QUOT_W - 1) {1'b0}};
+    end else begin
+      interp_parabola_valid <= interp_searched;
+
+      // n = right - left and d = 2 mid - left - right
+      if (interp_searched) begin
+        interp_negative <= interp_num[INTERP_NUM_W-1];
+        interp_num_abs <= interp_num[INTERP_NUM_W-1] ? (~interp_num[INTERP_MAG_W-1:0] + 1'b1) :
+            interp_num[INTERP_MAG_W-1:0];
+        interp_den <= interp_den_next;
+      end
+
+      // round(4|n|/d) as floor((8|n| + d) / 2d)
+      if (interp_parabola_valid) begin
+        interp_div_active <= 1'b1;
+        interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b1;
+        interp_rem <= {2'b00, interp_num_abs, 3'b000} + {3'b000, interp_den};
+        interp_divisor <= {2'b00, interp_den, 1'b0};
+        interp_quotient <= {(INTERP_QUOT_W - 1) {1'b0}};
+      end else if (interp_div_active) begin
+        interp_quotient <= {interp_quotient[INTERP_QUOT_W-3:0], interp_fits};
+        if (interp_fits) begin
+          interp_rem <= interp_rem - interp_trial_divisor;
+        end
+        if (interp_div_step == {DIV_STEP_W{1'b0}}) begin
+          interp_div_active <= 1'b0;
+        end else begin
+          interp_div_step <= interp_div_step - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // position in 1/64 sample, modulo N*64
+  // ------------------------------------------------------------------
+
+  wire interp_div_last = interp_div_active && (interp_div_step == {DIV_STEP_W{1'b0}});
+  wire [INTERP_QUOT_W-1:0] interp_quotient_done = {interp_quotient, interp_fits};
+  wire [INTERP_FRAC_W-1:0] interp_fraction_abs = interp_found ? {1'b0, interp_quotient_done} :
+      {INTERP_FRAC_W{1'b0}};
+  wire [INTERP_FRAC_W-1:0] interp_fraction = interp_negative ? (~interp_fraction_abs + 1'b1) :
+      interp_fraction_abs;
+  wire [INTERP_POINT_W-1:0] interp_point_taken = interp_found ? interp_pick_point :
+      interp_best_point;
+  wire [POS_W-1:0] interp_position = {interp_base_s1, {TIME_FRAC_W{1'b0}}} +
+      {{(POS_W - INTERP_POINT_W - INTERP_STEP_BITS) {1'b0}}, interp_point_taken,
+       {INTERP_STEP_BITS{1'b0}}} +
+      {{(POS_W - INTERP_FRAC_W) {interp_fraction[INTERP_FRAC_W-1]}}, interp_fraction};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_busy <= 1'b0;
+      interp_done <= 1'b0;
+      interp_first_path <= {POS_W{1'b0}};
+    end else begin
+      interp_done <= interp_div_last;
+      if (interp_start) begin
+        interp_busy <= 1'b1;
+      end else if (interp_done) begin
+        interp_busy <= 1'b0;
+      end
+      if (interp_div_last) begin
+        interp_first_path <= interp_position;
+      end
+    end
+  end
+
+endmodule

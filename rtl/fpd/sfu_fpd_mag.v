@@ -1,0 +1,63 @@
+// Magnitude max(|re|, |im|) + min(|re|, |im|) / 2 of one CIR group, two stages
+
+module sfu_fpd_mag #(
+    parameter FFT_N = 1024
+) (
+    clk,
+    fpd_cir_data,
+    fpd_mag_s2
+);
+
+  // The shared size list also sizes the accumulator, which we never use.
+  localparam ACC_WIDTH = 20;
+
+  // The shared lists hold constants of every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_fpd.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire [LANES*CIR_WORD_W-1:0] fpd_cir_data;
+  output reg [LANES*MAG_W-1:0] fpd_mag_s2;
+
+  reg [LANES*CIR_W-1:0] fpd_abs_re_s1;
+  reg [LANES*CIR_W-1:0] fpd_abs_im_s1;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      wire [CIR_W-1:0] fpd_re;
+      wire [CIR_W-1:0] fpd_im;
+      wire [CIR_W-1:0] fpd_abs_re;
+      wire [CIR_W-1:0] fpd_abs_im;
+      wire fpd_im_bigger;
+      wire [CIR_W-1:0] fpd_big;
+      wire [CIR_W-1:0] fpd_small;
+
+      // absolute values, -2^23 fits the unsigned width
+      assign fpd_re = fpd_cir_data[lane*CIR_WORD_W+:CIR_W];
+      assign fpd_im = fpd_cir_data[lane*CIR_WORD_W+CIR_W+:CIR_W];
+      assign fpd_abs_re = fpd_re[CIR_W-1] ? (~fpd_re + 1'b1) : fpd_re;
+      assign fpd_abs_im = fpd_im[CIR_W-1] ? (~fpd_im + 1'b1) : fpd_im;
+
+      always @(posedge clk) begin
+        fpd_abs_re_s1[lane*CIR_W+:CIR_W] <= fpd_abs_re;
+        fpd_abs_im_s1[lane*CIR_W+:CIR_W] <= fpd_abs_im;
+      end
+
+      // max plus half the min
+      assign fpd_im_bigger = (fpd_abs_im_s1[lane*CIR_W+:CIR_W] > fpd_abs_re_s1[lane*CIR_W+:CIR_W]);
+      assign fpd_big = fpd_im_bigger ? fpd_abs_im_s1[lane*CIR_W+:CIR_W] :
+          fpd_abs_re_s1[lane*CIR_W+:CIR_W];
+      assign fpd_small = fpd_im_bigger ? fpd_abs_re_s1[lane*CIR_W+:CIR_W] :
+          fpd_abs_im_s1[lane*CIR_W+:CIR_W];
+
+      always @(posedge clk) begin
+        fpd_mag_s2[lane*MAG_W+:MAG_W] <= {1'b0, fpd_big} + ({1'b0, fpd_small} >> 1);
+      end
+    end
+  endgenerate
+
+endmodule
