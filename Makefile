@@ -12,7 +12,8 @@ PARAMS_default :=
 PARAMS_n256 := FFT_N=256 CTRL_COUNT=1 ACC_WIDTH=16
 PARAMS_n512 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
 
-CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab'
+TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test'
+CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS)
 
 .PHONY: all check lint lint-verilator lint-slang test test-unit test-top elab synth clean
 
@@ -21,7 +22,7 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 define verilator_one
-	verilator --lint-only -Wall --top-module sfu_top -f $(RTL_F) rtl/lint/waivers.vlt $(addprefix -G,$(PARAMS_$(1)))
+	verilator --lint-only -Wall --top-module sfu_top rtl/lint/waivers.vlt -f $(RTL_F) $(addprefix -G,$(PARAMS_$(1)))
 
 endef
 
@@ -40,7 +41,7 @@ check:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) $(CHECK_STEPS)
 
 test:
-	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS)
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) $(TEST_STEPS)
 
 test-unit:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit

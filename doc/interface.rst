@@ -532,6 +532,10 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
      - ``FIFO_DATA0..3``
      - RO
      - words 0..3 of the head entry (bits 31:0 .. 127:96); reading FIFO_DATA3 pops the head; an empty FIFO reads 0 and a read of DATA3 then pops nothing
+   * - 0x0E0
+     - ``RX_PEAK``
+     - RO
+     - [15:0] peak CIR magnitude of the last frame that reached the detector (magnitude bits 24:9), [16+log2N-1:16] its index
    * - 0x0E4
      - ``RX_CFO``
      - RO

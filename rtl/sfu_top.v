@@ -51,8 +51,11 @@ module sfu_top #(
     output wire irq
 );
 
+  // Each unit uses only some of the shared constants.
+  // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
   `include "sfu_derived.vh"
+  // verilator lint_on UNUSEDPARAM
 
   wire rst_sync_n;
 
@@ -70,7 +73,6 @@ module sfu_top #(
 
   // host configuration
   wire cfg_rx_enable;
-  wire cfg_cir_capture;
   wire [DC_SHIFT_W-1:0] cfg_dc_shift;
   wire [GAIN_W-1:0] cfg_gain;
   wire [FACTOR_W-1:0] cfg_det_factor;
@@ -481,8 +483,9 @@ module sfu_top #(
       .irq(irq),
       .sys_time(sys_time),
       .fe_nco_word(fe_nco_word),
+      .fpd_peak_mag(fpd_peak_mag),
+      .fpd_peak_index(fpd_peak_index),
       .cfg_rx_enable(cfg_rx_enable),
-      .cfg_cir_capture(cfg_cir_capture),
       .cfg_dc_shift(cfg_dc_shift),
       .cfg_gain(cfg_gain),
       .cfg_det_factor(cfg_det_factor),

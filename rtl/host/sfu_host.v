@@ -37,10 +37,11 @@ module sfu_host #(
     // time and carrier
     input wire [39:0] sys_time,
     input wire [27:0] fe_nco_word,
+    input wire [15:0] fpd_peak_mag,
+    input wire [$clog2(FFT_N)-1:0] fpd_peak_index,
 
     // configuration
     output wire cfg_rx_enable,
-    output wire cfg_cir_capture,
     output wire [3:0] cfg_dc_shift,
     output wire [7:0] cfg_gain,
     output wire [7:0] cfg_det_factor,
@@ -124,6 +125,7 @@ module sfu_host #(
   `include "sfu_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
+  wire cfg_cir_capture;
   wire [ENTRY_W-1:0] host_fifo_head;
   wire [7:0] host_fifo_level;
   wire host_fifo_empty;
@@ -165,6 +167,8 @@ module sfu_host #(
       .pslverr(pslverr),
       .sys_time(sys_time),
       .fe_nco_word(fe_nco_word),
+      .fpd_peak_mag(fpd_peak_mag),
+      .fpd_peak_index(fpd_peak_index),
       .acq_state(acq_state),
       .acq_busy(acq_busy),
       .fft_busy(fft_busy),
@@ -277,6 +281,7 @@ module sfu_host #(
       .fft_cir_sat(fft_cir_sat),
       .fft_mem_request(fft_mem_request),
       .fft_busy(fft_busy),
+      .fpd_busy(fpd_busy),
       .host_readout_busy(host_readout_busy),
       .host_cir_rd_en(host_cir_rd_en),
       .host_cir_rd_group(host_cir_rd_group),

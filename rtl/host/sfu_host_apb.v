@@ -31,6 +31,8 @@ module sfu_host_apb #(
     // status
     input wire [39:0] sys_time,
     input wire [27:0] fe_nco_word,
+    input wire [15:0] fpd_peak_mag,
+    input wire [$clog2(FFT_N)-1:0] fpd_peak_index,
     input wire [2:0] acq_state,
     input wire acq_busy,
     input wire fft_busy,
@@ -230,6 +232,7 @@ module sfu_host_apb #(
   wire [31:0] host_val_rng_cmd;
   wire [31:0] host_val_rng_hi;
   wire [31:0] host_val_fifo_status;
+  wire [31:0] host_val_rx_peak;
   wire [31:0] host_val_rx_cfo;
   wire [31:0] host_val_code;
 
@@ -373,6 +376,10 @@ module sfu_host_apb #(
         prdata = host_fifo_head[127:96];
         host_apb_read_only = 1'b1;
       end
+      REG_RX_PEAK: begin
+        prdata = host_val_rx_peak;
+        host_apb_read_only = 1'b1;
+      end
       REG_RX_CFO: begin
         prdata = host_val_rx_cfo;
         host_apb_read_only = 1'b1;
@@ -439,6 +446,8 @@ module sfu_host_apb #(
   assign host_val_fifo_status = {
     15'd0, host_fifo_overflow, 6'd0, host_fifo_full, host_fifo_empty, host_fifo_level
   };
+  assign host_val_rx_peak = {{(APB_DATA_W - RX_PEAK_INDEX_LSB - $clog2(FFT_N)) {1'b0}}, fpd_peak_index,
+                            fpd_peak_mag};
   assign host_val_rx_cfo = {{(32 - NCO_W) {fe_nco_word[NCO_W-1]}}, fe_nco_word};
   assign host_val_code = host_code[host_apb_code_index*32+:32];
 

@@ -27,6 +27,7 @@ module sfu_host_readout #(
     // memory
     input wire fft_mem_request,
     input wire fft_busy,
+    input wire fpd_busy,
     output wire host_readout_busy,
     output wire host_cir_rd_en,
     output wire [$clog2(FFT_N)-5:0] host_cir_rd_group,
@@ -74,6 +75,7 @@ module sfu_host_readout #(
   reg host_rdo_next_sat;
 
   // active packet
+  reg host_rdo_claim;
   reg host_rdo_valid;
   reg host_rdo_header;
   reg host_rdo_trunc;
@@ -146,9 +148,25 @@ module sfu_host_readout #(
   assign host_rdo_active_needs_memory = host_rdo_valid & ~host_rdo_trunc &
       (~host_rdo_reads_done | host_rdo_read_s1 | host_rdo_read_s2);
   assign host_rdo_next_needs_memory = host_rdo_next_valid & ~host_rdo_next_trunc;
-  assign host_readout_busy = host_rdo_active_needs_memory | host_rdo_next_needs_memory;
+  assign host_readout_busy = host_rdo_active_needs_memory | host_rdo_next_needs_memory |
+      host_rdo_claim;
   assign host_rdo_cut_active = host_rdo_active_needs_memory & host_rdo_request;
   assign host_rdo_cut_next = host_rdo_next_needs_memory & host_rdo_request;
+
+  // hand-over claim
+  // The detector releases the memory a few cycles before its RX result can
+  // start a packet. We hold the memory from the detector's run until that
+  // result, so the engine cannot start the next frame in between and
+  // overwrite the CIR that the packet is about to read.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_rdo_claim <= 1'b0;
+    end else if (tsu_rx_result_valid | host_rx_reset | ~cfg_cir_capture) begin
+      host_rdo_claim <= 1'b0;
+    end else if (fpd_busy) begin
+      host_rdo_claim <= 1'b1;
+    end
+  end
 
   // start slot load and promotion
   assign host_rdo_start = tsu_rx_result_valid & tsu_rx_result_cir & cfg_cir_capture;

@@ -52,6 +52,7 @@ localparam REG_FIFO_DATA1 = 12'h0C8;
 localparam REG_FIFO_DATA2 = 12'h0CC;
 localparam REG_FIFO_DATA3 = 12'h0D0;
 
+localparam REG_RX_PEAK = 12'h0E0;
 localparam REG_RX_CFO = 12'h0E4;
 
 localparam REG_CODE_BASE = 12'h400;
@@ -191,6 +192,12 @@ localparam RNG_HI_TX2_LSB = 8;
 localparam RNG_HI_TX2_W = 8;
 localparam RNG_HI_RX3_LSB = 16;
 localparam RNG_HI_RX3_W = 8;
+
+// RX_PEAK
+localparam RX_PEAK_MAG_LSB = 0;
+localparam RX_PEAK_MAG_W = 16;
+localparam RX_PEAK_INDEX_LSB = 16;
+localparam RX_PEAK_INDEX_W = 12;
 
 // FIFO_STATUS
 localparam FIFO_STATUS_LEVEL_LSB = 0;

@@ -1,2 +1,2 @@
 `verilator_config
-// Each waiver names the file and the reason.
+// Each waiver names its file and gives the reason.

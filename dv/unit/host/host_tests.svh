@@ -22,6 +22,7 @@ task automatic test_reset_values();
   read_check(A_FIFO_STATUS, 32'h100);
   read_check(A_TIME_SNAP_HI, 0);
   read_check(A_RX_CFO, {{4{fe_nco_word[27]}}, fe_nco_word});
+  read_check(A_RX_PEAK, {4'd0, 12'(fpd_peak_index), fpd_peak_mag});
   // write-only registers read zero, and a read requests nothing
   pulse_rx_reset.delete();
   pulse_tx_abort.delete();
@@ -140,7 +141,6 @@ task automatic test_errors();
       12'h098,
       12'h0B4,
       12'h0D4,
-      12'h0E0,
       12'h0E8,
       12'h100,
       12'h3FC,
@@ -157,6 +157,7 @@ task automatic test_errors();
       A_FIFO_DATA0 + 12'h4,
       A_FIFO_DATA0 + 12'h8,
       A_FIFO_DATA3,
+      A_RX_PEAK,
       A_RX_CFO
   };
   logic [31:0] data;

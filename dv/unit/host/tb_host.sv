@@ -51,6 +51,7 @@ module tb_host;
   localparam logic [11:0] A_FIFO_STATUS = 12'h0C0;
   localparam logic [11:0] A_FIFO_DATA0 = 12'h0C4;
   localparam logic [11:0] A_FIFO_DATA3 = 12'h0D0;
+  localparam logic [11:0] A_RX_PEAK = 12'h0E0;
   localparam logic [11:0] A_RX_CFO = 12'h0E4;
   localparam logic [11:0] A_CODE = 12'h400;
 
@@ -158,6 +159,8 @@ module tb_host;
   logic [39:0] sys_time;
   logic [39:0] time_base;
   logic [27:0] fe_nco_word;
+  logic [15:0] fpd_peak_mag;
+  logic [LOG2N-1:0] fpd_peak_index;
   logic [2:0] acq_state;
   logic acq_busy;
   logic fft_busy;
@@ -181,7 +184,8 @@ module tb_host;
 
   // unit outputs
   logic cfg_rx_enable;
-  logic cfg_cir_capture;
+  // the capture enable stays inside the host, so we read it there
+  wire cfg_cir_capture = dut.cfg_cir_capture;
   logic [3:0] cfg_dc_shift;
   logic [7:0] cfg_gain;
   logic [7:0] cfg_det_factor;
@@ -255,8 +259,9 @@ module tb_host;
       .irq(irq),
       .sys_time(sys_time),
       .fe_nco_word(fe_nco_word),
+      .fpd_peak_mag(fpd_peak_mag),
+      .fpd_peak_index(fpd_peak_index),
       .cfg_rx_enable(cfg_rx_enable),
-      .cfg_cir_capture(cfg_cir_capture),
       .cfg_dc_shift(cfg_dc_shift),
       .cfg_gain(cfg_gain),
       .cfg_det_factor(cfg_det_factor),
@@ -767,6 +772,8 @@ module tb_host;
     bus.cycle = 0;
     time_base = 40'h12_FFFF_0000;
     fe_nco_word = 28'h8ABCDEF;
+    fpd_peak_mag = 16'hC35A;
+    fpd_peak_index = LOG2N'(FFT_N - 3);
     fft_cir_scale = 0;
     fft_cir_sat = 0;
     ready_percent = 100;
