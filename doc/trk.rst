@@ -190,7 +190,7 @@ with 1, 2, 3, 5 and 8 controllers and N of 256, 512 and 1,024, from reset
 and from a random initial state. A clear while more than one update for the
 same controller is in flight is not compared with the model, because the
 model applies a clear at a command boundary. The bound checkers
-``sfu_rng_checker`` and ``sfu_trk_checker`` are listed in ``rtl/rng_checker.f``
-and ``rtl/trk_checker.f``. The tracker checker asserts the interlock, one
+``sfu_rng_checker`` and ``sfu_trk_checker`` are listed in ``rtl/rng/checkers.f``
+and ``rtl/trk/checkers.f``. The tracker checker asserts the interlock, one
 result per issued operation at the fixed latency, slot use in order and
 the in-flight counts.

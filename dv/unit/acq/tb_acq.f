@@ -2,5 +2,5 @@
 +incdir+dv/unit/acq
 -f rtl/common.f
 -f rtl/acq.f
--f rtl/acq_checker.f
+-f rtl/acq/checkers.f
 dv/unit/acq/tb_acq.sv

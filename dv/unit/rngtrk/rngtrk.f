@@ -3,6 +3,6 @@
 +incdir+dv/unit/rngtrk
 -f rtl/rng.f
 -f rtl/trk.f
--f rtl/rng_checker.f
--f rtl/trk_checker.f
+-f rtl/rng/checkers.f
+-f rtl/trk/checkers.f
 dv/unit/rngtrk/sfu_rngtrk_tb.sv
