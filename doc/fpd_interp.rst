@@ -5,9 +5,9 @@ First-path interpolation core
 The detector calls it once per frame with the leading edge e (the first
 CIR sample above the threshold) and the six complex samples x[e − 1] to
 x[e + 4]. The core interpolates them to a 1/8-sample grid, takes the first
-local maximum of the squared magnitude on that grid and refines it with a
-parabola. All of it is integer arithmetic, so a model can repeat it bit
-for bit from the rules below.
+local maximum of the squared magnitude on that grid that is at least as
+strong as the edge, and refines it with a parabola. All of it is integer
+arithmetic, so a model can repeat it bit for bit from the rules below.
 
 At the sample rate a weak first path often shows no peak of its own. With
 a first path 6 dB below a reflection 2 ns later, in phase and half a sample
@@ -84,15 +84,20 @@ grid ends at e + 2.875.
    w = floor(y / 4). The same coefficients serve real and imaginary parts.
 #. **Magnitude.** m[j] = floor((w_re² + w_im²) / 128).
 #. **Search.** The candidates are j = 4 to 30, from half a sample before
-   the edge on. The first path is the first candidate with m[j] > m[j − 1]
-   and m[j] ≥ m[j + 1].
+   the edge on. The first path is the first candidate with m[j] > m[j − 1],
+   m[j] ≥ m[j + 1] and m[j] ≥ m[8]. A maximum weaker than the edge point is
+   passed over wherever it lies, because the edge is above the detector
+   threshold and a first path is never weaker than the first sample above
+   it.
 #. **Refine.** With a = m[j − 1], b = m[j], c = m[j + 1],
    n = c − a and d = 2b − a − c (never zero at a maximum), the fraction is
    q = floor((8 abs(n) + d) / (2d)) with the sign of n. This is 4n/d rounded
    half away from zero, and it lies from −4 to 4 because abs(n) ≤ d.
 #. **No maximum.** If no candidate qualifies, the magnitude climbs or falls
-   through the whole range. We then take the candidate with the largest m
-   (the earliest of equals) and q = 0.
+   through the whole range, or every maximum in it is weaker than the edge
+   point. We then take the candidate with the largest m (the earliest of
+   equals) and q = 0. Point 8 is a candidate, so this m is never below m[8]
+   either.
 #. **Position.** first_path = ((e − 1) × 64 + 8j + q) mod 64N, so e = 0
    refers back to sample N − 1.
 
@@ -104,6 +109,13 @@ magnitude at j = 10 (1.25 samples). If m[9], m[10] and m[11] are 1,000,000,
 1,016,000 and 1,010,000, then n = 10,000, d = 22,000 and
 q = floor(102,000 / 44,000) = 2, so the result is (e − 1) × 64 + 82, which
 is 1.281 samples after e − 1.
+
+The edge rule matters for a narrow pulse, as the correlation engine gives
+for a single path. With e = 33 and the samples x[32] to x[37] equal to
+−3,458 + 903i, 150,639 + 63,918i, 898,526 + 359,540i, 161,100 + 65,641i,
+335 + 388i and −7,781 − 2,339i, the FIR rings ahead of the edge and forms a
+small maximum at j = 4. It is weaker than m[8], so it is passed over, and
+the result is 2,177 (34.02 samples) instead of 2,077 (32.45 samples).
 
 FIR design
 ----------
@@ -224,7 +236,7 @@ second, and one squarer takes the real part and then the imaginary part.
    * - 1 to 4
      - Capture, OR of the magnitudes, shift, scaled samples
    * - 4 to 67
-     - Sweep, one fine point every two cycles
+     - Sweep, one fine point every two cycles, point 8 first
    * - 5 stages
      - Table, two multiply stages, three-term sum, sum of both halves
    * - 4 stages
@@ -236,18 +248,24 @@ second, and one squarer takes the real part and then the imaginary part.
    * - 82
      - ``interp_done``
 
+The sweep runs point 8 first and then points 0 to 31 without it, so the
+search holds m[8] before it meets any candidate. It replays the held m[8]
+in the free cycle after point 7, which keeps the search in grid order and
+the latency at 82 cycles.
+
 Every multiply is split over two stages as two partial products against
 the halves of one operand, summed a stage later. No add is wider than
 32 bits. The core has six 16 × 16 multipliers for the taps and one squarer.
 The divider is a restoring divider with one quotient bit per cycle.
 
 Synthesis of the core alone at the ASAP7 slow corner met the 2 ns clock by
-the synthesis tool's layout estimate, with about 9,100 cells of which 1,501
-are flops. The tool also estimated some 750 ps of slack for a build tuned
-for speed. The slowest path runs from the half select through the
-multiplier's first stage. Folding the FIR saved about a quarter of the
-area against one point per cycle (12,500 cells), at the cost of 33 cycles.
-Place and route were not run on the core alone.
+the synthesis tool's layout estimate, with about 9,500 cells of which 1,527
+are flops. Holding m[8] added 26 flops. An earlier build of the core was
+estimated at some 750 ps of slack when tuned for speed. The slowest path
+runs from the half select through the multiplier's first stage. Folding the
+FIR saved about a quarter of the area against one point per cycle (12,500
+cells), at the cost of 33 cycles. Place and route were not run on the core
+alone.
 
 Verification
 ------------
@@ -261,12 +279,18 @@ from the path positions it placed. Every request is also compared bit for
 bit with a reference model in the testbench, written from the rules above,
 and its latency is checked. Random words at random scales and edges,
 including e = 0 and e = N − 1, all-zero and full-scale windows, and ramps
-with no maximum complete the exact comparison. A reset in mid-request
-checks that no done follows and that the next request runs.
+with no maximum complete the exact comparison. The narrow pulse above runs
+as a directed case and must land within 8 units of 34.0 samples. The test
+also fails if no random window has a maximum passed over for being weaker
+than the edge, and the checker asserts that neither the maximum taken nor
+the largest candidate is below m[8]. A reset in mid-request checks that no
+done follows and that the next request runs.
 
 Each family runs every sub-sample offset from 0 to 63/64 with random
 amplitudes from 2^16 to 2^22. The two-path families put the first path
 6 dB below a reflection 2 ns later. Errors are in 1/64 sample, from seed 1.
+The edge rule changes none of these results on seed 1, because in these
+families the first maximum is not weaker than the edge point.
 
 .. list-table::
    :header-rows: 1
@@ -310,8 +334,8 @@ amplitudes from 2^16 to 2^22. The two-path families put the first path
 
 The limits follow from the range target. The anchor's RX timestamp enters
 the double-sided ranging formula with a weight of about one half, so an
-error of 8 units RMS (125 ps) costs about 1.9 cm of range RMS and leaves most
-of the 5 cm for noise and the other timestamps. The single-path limits are
-about three times the design's error, so a wrong table or rounding shows.
-A largest error of 24 units stays far below the 128 units of a reflection
-taken for the first path.
+error of 8 units RMS (125 ps) costs about 1.9 cm of range RMS and leaves
+most of the 5 cm for noise and the other timestamps. The single-path limits
+are about three times the design's error, so a wrong table or rounding
+shows. A largest error of 24 units stays far below the 128 units of a
+reflection taken for the first path.

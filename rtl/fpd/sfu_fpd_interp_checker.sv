@@ -1,7 +1,8 @@
 // Assertions for the first-path interpolation core, bound into sfu_fpd_interp_core
 
 module sfu_fpd_interp_checker #(
-    parameter int FFT_N = 1024
+    parameter int FFT_N = 1024,
+    parameter int MAG_W = 24
 ) (
     input logic clk,
     input logic rst_n,
@@ -9,7 +10,13 @@ module sfu_fpd_interp_checker #(
     input logic [$clog2(FFT_N)-1:0] interp_edge_index,
     input logic interp_busy,
     input logic interp_done,
-    input logic [$clog2(FFT_N)+5:0] interp_first_path
+    input logic [$clog2(FFT_N)+5:0] interp_first_path,
+    input logic interp_mag_valid,
+    input logic interp_replay,
+    input logic interp_found,
+    input logic [MAG_W-1:0] interp_edge_mag,
+    input logic [MAG_W-1:0] interp_pick_mid,
+    input logic [MAG_W-1:0] interp_best_mag
 );
 
   localparam int ACC_WIDTH = 20;
@@ -68,15 +75,30 @@ module sfu_fpd_interp_checker #(
       interp_first_path
   ));
 
+  // The replayed edge point needs the free cycle between two points.
+  a_replay_free :
+  assert property (@(posedge clk) disable iff (!rst_n) interp_replay |-> !interp_mag_valid);
+
+  // taken maximum never below the edge
+  a_pick_above_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_done && interp_found |-> interp_pick_mid >= interp_edge_mag);
+  a_best_above_edge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    interp_done |-> interp_best_mag >= interp_edge_mag);
+
   c_done :
   cover property (@(posedge clk) interp_done);
+  c_no_peak :
+  cover property (@(posedge clk) interp_done && !interp_found);
   c_back_to_back :
   cover property (@(posedge clk) interp_done ##1 interp_start);
 
 endmodule
 
 bind sfu_fpd_interp_core sfu_fpd_interp_checker #(
-    .FFT_N(FFT_N)
+    .FFT_N(FFT_N),
+    .MAG_W(INTERP_MAG_W)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -84,5 +106,11 @@ bind sfu_fpd_interp_core sfu_fpd_interp_checker #(
     .interp_edge_index(interp_edge_index),
     .interp_busy(interp_busy),
     .interp_done(interp_done),
-    .interp_first_path(interp_first_path)
+    .interp_first_path(interp_first_path),
+    .interp_mag_valid(interp_mag_valid),
+    .interp_replay(interp_replay),
+    .interp_found(interp_found),
+    .interp_edge_mag(interp_edge_mag),
+    .interp_pick_mid(interp_pick_mid),
+    .interp_best_mag(interp_best_mag)
 );

@@ -2,7 +2,8 @@
 // its leading edge. The samples get a common shift so that the largest component
 // fills 16 bits, and a 32-phase, 6-tap FIR puts out one point of a 1/8-sample grid
 // every two cycles, whose magnitude we square. The first local maximum from half a
-// sample before the edge on is refined by a parabola through its neighbours.
+// sample before the edge on that is at least as strong as the edge point is refined
+// by a parabola through its neighbours.
 
 module sfu_fpd_interp_core #(
     parameter FFT_N = 1024
@@ -54,6 +55,8 @@ module sfu_fpd_interp_core #(
   reg [INTERP_SQUARE_LAT-1:0] interp_square_valid;
   reg interp_mag_valid;
   reg [INTERP_POINT_W-1:0] interp_seen;
+  reg interp_edge_wait;
+  reg interp_replay;
   reg interp_searched;
   reg interp_parabola_valid;
   reg interp_div_active;
@@ -81,6 +84,7 @@ module sfu_fpd_interp_core #(
   reg [INTERP_MAG_W-1:0] interp_mag_s12;
 
   // search state
+  reg [INTERP_MAG_W-1:0] interp_edge_mag;
   reg [INTERP_MAG_W-1:0] interp_mag_prev;
   reg [INTERP_MAG_W-1:0] interp_mag_prev2;
   reg [INTERP_POINT_W-1:0] interp_pick_point;
@@ -186,7 +190,8 @@ module sfu_fpd_interp_core #(
   // ------------------------------------------------------------------
 
   // Half 0 of a point runs taps 0 to 2 and half 1 taps 3 to 5 through the
-  // same multipliers.
+  // same multipliers. The edge point goes first, so that the search knows
+  // its power before any candidate, and the sweep then skips it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interp_sweep <= 1'b0;
@@ -197,12 +202,18 @@ module sfu_fpd_interp_core #(
     end else begin
       if (interp_valid_s3) begin
         interp_sweep <= 1'b1;
-        interp_point <= {INTERP_POINT_W{1'b0}};
+        interp_point <= INTERP_EDGE_POINT[INTERP_POINT_W-1:0];
         interp_half  <= 1'b0;
       end else if (interp_sweep) begin
         interp_half <= ~interp_half;
         if (interp_half) begin
-          interp_point <= interp_point + 1'b1;
+          if (interp_point == INTERP_EDGE_POINT[INTERP_POINT_W-1:0]) begin
+            interp_point <= {INTERP_POINT_W{1'b0}};
+          end else if (interp_point == INTERP_EDGE_POINT[INTERP_POINT_W-1:0] - 1'b1) begin
+            interp_point <= INTERP_EDGE_POINT[INTERP_POINT_W-1:0] + 1'b1;
+          end else begin
+            interp_point <= interp_point + 1'b1;
+          end
           if (interp_point == INTERP_POINTS[INTERP_POINT_W-1:0] - 1'b1) begin
             interp_sweep <= 1'b0;
           end
@@ -359,12 +370,40 @@ module sfu_fpd_interp_core #(
   // first local maximum
   // ------------------------------------------------------------------
 
+  // The edge power arrives first and is held. Point 8 is then replayed from
+  // it in the free cycle after point 7, so the search walks 0 to 31 in order.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interp_edge_wait <= 1'b0;
+      interp_edge_mag <= {INTERP_MAG_W{1'b0}};
+      interp_replay <= 1'b0;
+    end else begin
+      if (interp_valid_s3) begin
+        interp_edge_wait <= 1'b1;
+      end else if (interp_mag_valid && interp_edge_wait) begin
+        interp_edge_wait <= 1'b0;
+        interp_edge_mag  <= interp_mag_s12;
+      end
+      interp_replay <= interp_mag_valid && !interp_edge_wait &&
+          (interp_seen == INTERP_EDGE_POINT[INTERP_POINT_W-1:0] - 1'b1);
+    end
+  end
+
+  wire interp_step = (interp_mag_valid && !interp_edge_wait) || interp_replay;
+  wire [INTERP_MAG_W-1:0] interp_step_mag = interp_replay ? interp_edge_mag : interp_mag_s12;
+
   // Point j arriving decides candidate j-1 against both neighbours. The
   // last point is 31, so candidates stop at 30 without a check.
   wire [INTERP_POINT_W-1:0] interp_candidate = interp_seen - 1'b1;
   wire interp_in_range = (interp_seen > INTERP_FIRST[INTERP_POINT_W-1:0]);
-  wire interp_is_peak = (interp_mag_prev > interp_mag_prev2) && (interp_mag_prev >= interp_mag_s12);
+  wire interp_is_peak = (interp_mag_prev > interp_mag_prev2) &&
+      (interp_mag_prev >= interp_step_mag);
   wire interp_last_point = (interp_seen == INTERP_POINTS[INTERP_POINT_W-1:0] - 1'b1);
+
+  // A ripple of the FIR ahead of the edge can form a small maximum. We pass
+  // over every maximum below the edge power, because a first path is never
+  // weaker than the first sample above the threshold.
+  wire interp_above_edge = (interp_mag_prev >= interp_edge_mag);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -385,19 +424,19 @@ module sfu_fpd_interp_core #(
       if (interp_valid_s3) begin
         interp_seen  <= {INTERP_POINT_W{1'b0}};
         interp_found <= 1'b0;
-      end else if (interp_mag_valid) begin
+      end else if (interp_step) begin
         interp_seen <= interp_seen + 1'b1;
-        interp_mag_prev <= interp_mag_s12;
+        interp_mag_prev <= interp_step_mag;
         interp_mag_prev2 <= interp_mag_prev;
         interp_searched <= interp_last_point;
 
-        // first peak wins
-        if (interp_in_range && interp_is_peak && !interp_found) begin
+        // first peak at or above the edge wins
+        if (interp_in_range && interp_is_peak && interp_above_edge && !interp_found) begin
           interp_found <= 1'b1;
           interp_pick_point <= interp_candidate;
           interp_pick_left <= interp_mag_prev2;
           interp_pick_mid <= interp_mag_prev;
-          interp_pick_right <= interp_mag_s12;
+          interp_pick_right <= interp_step_mag;
         end
 
         // largest candidate, kept in case there is no peak

@@ -31,6 +31,7 @@ localparam INTERP_MAG_W = INTERP_POWER_W - INTERP_MAG_SHIFT;
 localparam INTERP_POINTS = 32;
 localparam INTERP_POINT_W = 5;
 localparam INTERP_FIRST = 4;
+localparam INTERP_EDGE_POINT = 8;
 localparam INTERP_LAST = 30;
 localparam INTERP_STEP_BITS = 3;
 

@@ -23,6 +23,7 @@ module tb_sfu_fpd_interp;
   localparam longint TWO_MAX_LIMIT = 24;
   localparam real NOISE_RMS_LIMIT = 9.0;
   localparam longint NOISE_MAX_LIMIT = 32;
+  localparam longint NARROW_LIMIT = 8;
 
   // complex noise 40 dB below the reflection, per component
   localparam real NOISE_LEVEL = 0.01 / 1.41421356;
@@ -154,6 +155,7 @@ module tb_sfu_fpd_interp;
     int no_peak_count;
     int edge_fraction_count;
     int full_scale_count;
+    int weak_peak_count;
 
     static function longint floor_div(longint value, longint divisor);
       longint quotient = value / divisor;
@@ -202,10 +204,13 @@ module tb_sfu_fpd_interp;
         mag[j] = (w_re * w_re + w_im * w_im) >> INTERP_MAG_SHIFT;
       end
 
-      // first local maximum, else the largest candidate
+      // first local maximum no weaker than the edge point, else the largest candidate
       pick = INTERP_FIRST;
       for (int j = INTERP_FIRST; j <= INTERP_LAST; j++) begin
-        if (!found && mag[j] > mag[j-1] && mag[j] >= mag[j+1]) begin
+        bit peak = (mag[j] > mag[j-1]) && (mag[j] >= mag[j+1]);
+        if (!found && peak && mag[j] < mag[8]) begin
+          weak_peak_count++;
+        end else if (!found && peak) begin
           found = 1'b1;
           pick  = j;
         end
@@ -461,6 +466,31 @@ module tb_sfu_fpd_interp;
     end
   endtask
 
+  // A narrow pulse one sample after the edge, as the correlation engine
+  // gives for a single path. The FIR rings ahead of the edge into a small
+  // maximum, which must not be taken for the path near 34.0.
+  task automatic narrow_pulse();
+    interp_case item = new();
+    longint result;
+    longint error;
+    longint pulse_re[INTERP_TAPS] = '{-3458, 150639, 898526, 161100, 335, -7781};
+    longint pulse_im[INTERP_TAPS] = '{903, 63918, 359540, 65641, 388, -2339};
+    item.family = "narrow pulse";
+    item.edge_index = 33;
+    item.re = pulse_re;
+    item.im = pulse_im;
+    item.has_truth = 1'b1;
+    item.truth = 34 * UNITS;
+    run_case(item, result);
+    error = wrap_error(result, item.truth);
+    if (error > NARROW_LIMIT || error < -NARROW_LIMIT) begin
+      errors++;
+      $error("narrow pulse taken at %0d, expected %0d within %0d", result, item.truth,
+             NARROW_LIMIT);
+    end
+    $display("narrow pulse: %0d (%0.3f samples)", result, real'(result) / UNITS);
+  endtask
+
   // A reset in mid-operation drops the request. The next request starts in
   // the first cycle after the reset and is the only one to finish.
   task automatic reset_in_flight();
@@ -521,6 +551,7 @@ module tb_sfu_fpd_interp;
     two_path_family(two_random_stats, 0.25, 1'b1, 0.0);
     two_path_family(two_threshold_stats, 0.0, 1'b1, 0.0);
     two_path_family(two_noise_stats, 0.25, 1'b1, NOISE_LEVEL);
+    narrow_pulse();
     reset_in_flight();
 
     pass = (errors == 0);
@@ -528,7 +559,9 @@ module tb_sfu_fpd_interp;
              errors);
     $display("reference paths: %0d without a peak, %0d with a fraction of 4, %0d at full scale",
              model.no_peak_count, model.edge_fraction_count, model.full_scale_count);
-    if (model.no_peak_count == 0 || model.edge_fraction_count == 0) begin
+    $display("reference paths: %0d maxima below the edge passed over", model.weak_peak_count);
+    if (model.no_peak_count == 0 || model.edge_fraction_count == 0 ||
+        model.weak_peak_count == 0) begin
       errors++;
       $error("a reference path was never taken");
     end
