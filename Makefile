@@ -15,7 +15,7 @@ PARAMS_n512 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
 TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test'
 CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS)
 
-.PHONY: all check lint lint-verilator lint-slang test test-unit test-top elab synth clean
+.PHONY: all check accuracy formal mutants lint lint-verilator lint-slang test test-unit test-top elab synth clean
 
 all: lint elab test
 
@@ -38,16 +38,20 @@ lint-slang:
 	$(foreach b,$(BUILDS),$(call slang_one,$(b)))
 
 check:
-	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) $(CHECK_STEPS)
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit --group top $(CHECK_STEPS)
 
 test:
-	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) $(TEST_STEPS)
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit --group top $(TEST_STEPS)
 
 test-unit:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit
 
 test-top:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group top
+
+# the range-accuracy target: 1,000 exchanges over ten seeds in parallel
+accuracy:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group accuracy
 
 elab:
 	$(ELAB) $(RTL_F) sfu_top

@@ -39,12 +39,16 @@ module sfu_host_checker #(
 );
 
   // no transfer in reset
+  // A simulation that starts every register from a random value sees no
+  // edge on the synchronized reset when it starts low, so the registers
+  // behind it only clear at the first clock. We check from the second
+  // clock of a reset on; the hardware reset acts at once.
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready)
   else $error("host: pready high in reset");
 
   a_tvalid_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_axis_tvalid)
   else $error("host: tvalid high in reset");
 
   // APB request held through wait states

@@ -1,0 +1,189 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``sfu_top`` through its own ports only. A
+host agent issues APB4 transfers, an ADC agent feeds two samples per cycle
+from the channel model, a DAC monitor passes every pulse to the pulse-shaper
+model and reports each launch, and an AXI4-Stream sink collects CIR packets
+under random backpressure. Every result popped from the FIFO is compared, in
+order, with what the transaction-level model expects. Two top-level nets are
+watched as well: the system time, to cross-check the snapshot registers, and
+the tracker's result strobe, to measure the latency of ranging commands.
+
+The model is written from the interface specification. It keeps the
+timestamp buffers, the ranging arithmetic, the tracker and the FIFO
+occupancy, so TX, RANGE and PREDICT results are checked bit for bit. RX
+results are checked against the channel model's truth within the bound the
+specification gives for a single path (64 units at 10 dB SNR or better,
+after the D × N × 64 × δ offset of the accumulation centre). Tags, status,
+Kused and the parity of 2D are checked exactly.
+
+Running a test
+--------------
+
+A test is chosen with ``+TEST=<name>``. The ``tb`` module takes the
+parameters ``FFT_N``, ``CTRL_COUNT``, ``ACC_WIDTH`` and ``FIFO_DEPTH`` and
+passes them to the block. For example::
+
+   dv/scripts/run_test.sh exchange_basic 1 FFT_N=256
+   dv/scripts/run_test.sh tx_launch 7 FFT_N=512 RANDOM_INIT=sfu_top
+
+The script exits non-zero unless the log holds ``TEST <name> PASS``.
+``RANDOM_INIT=sfu_top`` starts the block from a random state. The runs of
+the regression are listed in ``dv/tests.txt``, the regular ones in the group
+``top`` and the accuracy target in the group ``accuracy``. Most runs use N = 256 for
+speed, with short preambles (16 symbols for a poll or final, 40 for a reply
+with Kacc = 16). A cycle watchdog (``+MAX_CYCLES``, 4,000,000 by default)
+ends a hung run with a fatal error.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Test
+     - What it checks
+   * - ``reg_access``
+     - An APB read started in the first cycle after the reset release waits
+       for ``pready`` and returns the ID. Reset values of every register,
+       write and read back of every RW field with its mask, read-only
+       registers refusing writes with ``pslverr`` and no change, unmapped
+       addresses, ``pstrb`` on RW registers and the code, a command register
+       written with no strobes, ``IRQ_STATUS`` set and cleared with
+       write-1, the ``irq`` level against ``IRQ_ENABLE``, ``FIFO_STATUS``
+       level and empty reads, and the code guard with ``RX_ENABLE`` set and
+       with a TX pending.
+   * - ``tx_launch``
+     - Random launches on both lanes and over the fine codes, each checked
+       pulse by pulse by the shaper model, with the frame length, the
+       payload-start strobe and the TX result T + P × N × 64 + TX antenna
+       delay. Late requests (in the past and at the request cycle) give
+       ``TX_LATE`` and no pulse at all, and the next request works. A launch
+       one cycle under the minimum lead is refused and one exactly at it is
+       sent, timed against the request pulse seen at the top level. A
+       second request while one is pending gives ``TX_BUSY`` and leaves the
+       first alone. A TX abort in flight idles the DAC at once and gives
+       ``TX_ABORTED``.
+   * - ``timebase``
+     - ``TIME_LOAD`` with bits 6:0 written as nonzero, which must not take
+       effect, snapshot reads against the watched system time, an exact
+       launch after a load, a launch across the wrap of 2^40, a TX
+       timestamp that wraps, and a load that moves the time past a pending
+       launch, which must send nothing and end the request with a TX result
+       for its tag and time.
+   * - ``fifo_overflow``
+     - More results than the FIFO holds: level, full, sticky overflow and
+       its interrupt, write-1 clear of the overflow, flush of a full FIFO,
+       and the order of the entries kept.
+   * - ``exchange_basic``
+     - One double-sided two-way ranging exchange at 0 ppm, 20 dB SNR and a
+       single path. The poll and final launches are checked exactly, the
+       RX result of the reply against the truth, the RANGE result bit for
+       bit and its flight time within 64 units of the true distance, the
+       RX, TX and tracker interrupt bits, and two prediction requests bit
+       for bit. The antenna delays are nonzero.
+   * - ``exchange_ppm``
+     - Several exchanges in a row at +20 ppm with nonzero antenna delays and
+       host-set gains, so the tracker filters across them, then two
+       controllers interleaved on back-to-back frames with opposite and
+       then equal offsets, a prediction after each update, a tracker clear,
+       and a final exchange with a wrap of the system time between the poll
+       and the final. The test also issues a prediction with an empty mask,
+       which must push nothing, and lets a controller's state age past a
+       lowered ``TRK_DT_LIMIT``. With ``+REPLY_SYMBOLS`` and
+       ``+ACC_SYMBOLS`` the same test runs long accumulations (256 symbols,
+       and a 1,024-symbol preamble accumulated until its marker).
+   * - ``rx_errors``
+     - RX tags counted on from a loaded ``RX_TAG`` across their wrap, a TX
+       and a cleared ``RX_ENABLE`` in the accumulation (``RX_ABORTED``), a
+       marker before the minimum accumulated count (``RX_SHORT_PREAMBLE``),
+       an ADC that goes quiet in the accumulation (``RX_LOST_LOCK``), a
+       preamble longer than the marker time-out
+       (``RX_MARKER_TIMEOUT``), a receive-path reset in the accumulation
+       (``RX_ABORTED``) and the asynchronous reset in the accumulation with
+       an APB read in the first cycle after it. Each is followed by a
+       correct frame.
+   * - ``ranging_burst``
+     - Eight ranging commands issued back to back on reused exchange
+       timestamps, two in a row for one controller and others repeated,
+       with presentation-time changes and prediction requests between them.
+       Every RANGE result is checked bit for bit and must be in the FIFO
+       within 200 cycles of the write of its ``RNG_HI``. A remote reception
+       of the final before its reply gives ``RNG_INTERVAL``, a tracker
+       clear while a command for that controller is in flight makes the
+       command reinitialize it, and a stale reply tag gives
+       ``RNG_STALE_TAG``.
+   * - ``cir_readout``
+     - With ``CIR_CAPTURE`` set, a packet under random ``tready``: header
+       fields against the RX result, N/2 data beats and ``tlast`` on the
+       last, the strongest CIR sample within two samples of the first
+       path, and the index in ``RX_PEAK`` equal to that sample. A packet
+       stalled until the next frame needs the memory ends with a zero beat
+       carrying ``tlast`` and ``tuser[1]``, and the truncation interrupt is
+       set. A receive-path reset cuts a stalled packet short in the same
+       way.
+   * - ``accuracy``
+     - Exchanges at 10 dB SNR with 64 accumulated symbols, alternating
+       +20 and −20 ppm, with a first path 6 dB below an echo 2 ns later at
+       random phases (``+MULTIPATH=0`` leaves a single path). Every RANGE
+       result is checked bit for bit and the range error against the true
+       distance is printed with its sum of squares. With
+       ``+TARGET_RMS_CM=5`` a run fails when its RMS error exceeds 5 cm.
+       The ten ``accuracy`` runs of 100 exchanges each make up the
+       1,000-exchange target, and when every run is within 5 cm the pooled
+       RMS error is too.
+
+Interface checks
+----------------
+
+The interfaces carry concurrent assertions that hold in every test:
+
+* APB: a setup phase is followed by an access phase, the request is stable
+  through wait states, ``penable`` falls after the completed access,
+  ``pready`` is low in reset and the response is known.
+* AXI4-Stream: ``tvalid`` is held and ``tdata``, ``tlast`` and ``tuser``
+  are stable until ``tready``, and ``tvalid`` is low in reset. The sink
+  checks that the first beat of a packet carries ``tuser[0]`` and no other
+  does.
+* DAC: pulses only while ``dac_tx_active``, never in two consecutive
+  cycles, idle outputs outside a frame and in reset, lane and fine delay
+  constant for a frame, and ``dac_payload_start`` only in the cycle after
+  a frame.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Bins
+     - Tests
+   * - Result outcome
+     - Every result type with each status it can carry (16 bins)
+     - all
+   * - Result controller
+     - Controller field 0 to 7
+     - ``exchange_ppm``, ``ranging_burst``
+   * - Launch lane and fine delay
+     - Lane × fine code, 128 cells
+     - ``tx_launch`` with ``+LAUNCHES=128``
+   * - Preamble length of a launch
+     - short (1 to 15), poll (16 to 63), long (64 and more)
+     - ``tx_launch``, exchanges
+   * - Resets in mid-traffic
+     - receive-path reset and ``rst_n`` in the accumulation, TX abort in
+       flight and while pending, FIFO flush of a full FIFO, tracker clear
+     - ``rx_errors``, ``tx_launch``, ``reg_access``, ``fifo_overflow``,
+       ``exchange_ppm``
+   * - Timebase wrap
+     - between a TX request and its launch, in a TX timestamp, within an
+       exchange
+     - ``timebase``, ``exchange_ppm``
+
+The result and launch cover points are covergroups and are printed at the
+end of every run. The reset and wrap points are directed and are covered by
+the tests named.
