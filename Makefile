@@ -53,6 +53,9 @@ test-top:
 accuracy:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group accuracy
 
+formal:
+	bash dv/formal/run.sh
+
 elab:
 	$(ELAB) $(RTL_F) sfu_top
 
