@@ -1,0 +1,157 @@
+Design review
+=============
+
+The architecture was reviewed before the RTL was written, by reviewers who
+saw only the requirements and the plan. They worked concrete cases through
+it and reported the faults they could show. A second review of the plan
+added six cases. The table keeps each failing case, its severity, the fix
+that went into the design and the test or run that covers it. A row whose
+covering test does not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - Back-to-back FFT passes at N = 256. A pass needs groups up to N/32
+       positions ahead of the group it writes, so with a butterfly pipeline
+       of 9 to 20 cycles the second pass reads points the first has not
+       written yet.
+     - high
+     - The sequencer inserts max(0, L − N/32 + 1) idle cycles between
+       passes, with L the real pipeline depth.
+     - ``fft_unit_256``, ``fft_unit_512`` and ``fft_unit_1024`` with the
+       read-order checkers, and ``make formal`` (bank groups unbounded,
+       read order bounded, at N = 64, 128 and 256).
+   * - 2
+     - The carrier estimate is measured after the derotator but was loaded
+       as the absolute NCO word, so a second frame from the same controller
+       cleared the correction.
+     - high
+     - The NCO is cleared at each new search and the estimate is added to
+       the word.
+     - ``exchange_ppm_n256`` and ``exchange_ppm_n512``: two controllers on
+       back-to-back frames with equal and with opposite offsets.
+   * - 3
+     - Accumulating on a fixed grid smears a path by N·δ samples per
+       symbol, 21 samples over 1,024 symbols at 20 ppm, and the leading
+       edge of the smear biases the timestamp by about 10 samples.
+     - high
+     - The accumulator follows the predicted drift with one-sample slips,
+       and the timestamp adds the mean slip.
+     - ``exchange_ppm_n256_acc256``, ``exchange_ppm_n256_acc1024`` and
+       ``acq_n1024_long`` (1,011 symbols at +20 and −20 ppm).
+   * - 4
+     - RX antenna delay added instead of subtracted.
+     - low
+     - The timestamp subtracts the RX antenna delay.
+     - ``tsu_unit_1024`` and ``exchange_basic_default`` with nonzero
+       antenna delays.
+   * - 5
+     - A timebase load with nonzero bits 6:0 made every launch a sample late
+       while the TX timestamp stayed at T.
+     - low
+     - The load sets bits 39:7 only.
+     - ``fe_unit`` and ``timebase_n256``.
+   * - 6
+     - A marker before any accumulated symbol ran the engine on the
+       previous frame's accumulator.
+     - high
+     - A marker before the minimum accumulated count ends the frame with
+       ``RX_SHORT_PREAMBLE``, and a lost lock ends it too.
+     - ``acq_n256`` and ``rx_errors_n256`` (marker during the carrier
+       estimate, marker below the minimum count, preamble that stops).
+   * - 7
+     - The 200-cycle prediction limit failed for bursts of commands.
+     - high
+     - The ranging and tracking path takes a command every ten cycles, with
+       a pipelined multiplier and divider and an interlock per controller.
+     - ``rngtrk_unit_8`` and ``ranging_burst_n256``.
+   * - 8
+     - The code-write guard covered only an enabled receiver, so a code
+       write during the engine's frame or during a TX changed the spectrum
+       or the transmitted code.
+     - medium
+     - Code writes and commits are refused under the full code guard.
+     - ``host_unit`` (each guard source).
+   * - 9
+     - A three-point parabola on raw samples takes the reflection when a
+       first path 6 dB below it arrives 2 ns earlier, in 13 to 38 % of
+       exchanges.
+     - high
+     - The detector interpolates the complex CIR to 1/8 sample before it
+       looks for the first local maximum.
+     - ``fpd_interp_unit`` (sub-sample offsets and phases of one and two
+       paths), ``fpd_unit_1024`` and the ``make accuracy`` run.
+   * - 10
+     - Halving on all 20 FFT passes leaves 12 to 18 dB SQNR.
+     - medium
+     - A fixed scaling schedule: the input is left-justified by the
+       accumulated count, forward passes halve, inverse passes halve only
+       where growth requires it, and saturation is flagged.
+     - ``fft_unit_256``, ``fft_unit_512`` and ``fft_unit_1024``, SQNR
+       against a floating-point correlation for 1 to 1,024 accumulated
+       symbols.
+   * - 11
+     - Acquisition spends about 13 symbols before the first accumulated
+       symbol, so a 64-symbol preamble cannot give 64 accumulated symbols.
+     - low
+     - The specification states the overhead.
+     - The accuracy runs accumulate 64 symbols from an 84-symbol preamble,
+       and ``exchange_ppm_n256_acc1024`` checks the count of a
+       1,024-symbol preamble.
+   * - 12
+     - With a remote 20 ppm fast, the second repeated sample of a long
+       accumulation overflows a one-sample hold register, and every later
+       symbol is misaligned.
+     - high
+     - Slips are applied on the read side of the delay buffer, which hands
+       the accumulator two samples per cycle on even indices whatever the
+       net slip, so no sample waits outside the buffer.
+     - ``acq_n1024_long`` at both offset signs and
+       ``exchange_ppm_n256_acc1024``.
+   * - 13
+     - The tracker keeps only the 40-bit time of its last update, so a
+       controller silent for 17.2 s aliases and is filtered as if 20 ms had
+       passed.
+     - medium
+     - The tracker ages each controller in rotation and invalidates a state
+       older than the interval limit.
+     - ``rngtrk_unit_8`` (aging) and ``exchange_ppm_n256`` (a state aged
+       past a lowered limit).
+   * - 14
+     - A single 8-symbol carrier estimate leaves a few mrad per symbol of
+       frequency error, which cancels a 1,024-symbol accumulation at low SNR.
+     - high
+     - Acquisition keeps measuring the phase of the tracked correlation
+       during accumulation and adds a quarter of each symbol's angle to the
+       NCO word.
+     - ``acq_n1024_long`` (1,011 symbols in noise).
+   * - 15
+     - A marker decision exactly on a grid boundary can come before the
+       last preamble symbol is complete, making jm one low (154 m).
+     - high
+     - The delay buffer carries a margin, accumulation ends at the next grid
+       boundary after the decision, and jm is taken from that boundary.
+     - ``acq_n256`` and ``acq_n1024_long`` check jm against the true
+       marker start across slips.
+   * - 16
+     - Three commands for one controller ten cycles apart miss the 200-cycle
+       limit when the update loop takes 60 cycles.
+     - high
+     - The interval, reinitialization decision and rate gain are computed
+       in a front stage from the measurement times, so the state loop holds
+       only the multiply-adds.
+     - ``rngtrk_unit_8`` (a burst for one controller) and
+       ``ranging_burst_n256``.
+   * - 17
+     - A presentation time written between two commands changed the result
+       of the first, which was still in flight.
+     - medium
+     - The presentation time is captured with each command.
+     - ``ranging_burst_n256``.
