@@ -5,8 +5,7 @@ The architecture was reviewed before the RTL was written, by reviewers who
 saw only the requirements and the plan. They worked concrete cases through
 it and reported the faults they could show. A second review of the plan
 added six cases. The table keeps each failing case, its severity, the fix
-that went into the design and the test or run that covers it. A row whose
-covering test does not exist yet says so.
+that went into the design and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
