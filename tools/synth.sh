@@ -1,0 +1,56 @@
+#!/usr/bin/env bash
+# Synthesis of the default build at the slow corner: synth.sh OUT_DIR
+set -euo pipefail
+out=$1
+mkdir -p "$out"
+
+lib=${FLOW_HOME:?FLOW_HOME must name the flow folder}/platforms/asap7/lib/NLDM
+libs=(
+  "$lib"/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  "$lib"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  "$lib"/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  "$lib"/fakeregfile_64x64.lib
+  "$lib"/fakeram7_256x256.lib
+)
+
+gatesyn tools/synth.tcl "$out" "$(nproc)" "${libs[@]}" 2>&1 | tee "$out/synth.log"
+
+# hold at the fast corner
+# Synthesis times no hold, so the static timer of the layout flow reads the
+# netlist with the fast libraries. Clocks are ideal and wires absent here, and
+# hold is repaired after clock tree synthesis, so the figure only informs.
+fast=()
+for file in "${libs[@]}"; do
+  fast+=("${file/_SS_/_FF_}")
+done
+cat >"$out/hold.tcl" <<END
+foreach file {${fast[*]}} { read_liberty \$file }
+read_verilog $out/sfu_top.v
+link_design sfu_top
+read_sdc syn/sfu_top.sdc
+report_checks -path_delay min -group_path_count 20 -format end
+report_checks -path_delay min
+report_worst_slack -min
+report_tns -min
+END
+sta -no_init -exit "$out/hold.tcl" >"$out/hold.txt" 2>&1 || echo "synth: hold timing did not run"
+
+# every report is there and setup is met
+for file in sfu_top.v stat.txt timing.txt hold.txt; do
+  [[ -s $out/$file ]] || { echo "synth: missing $out/$file"; exit 1; }
+done
+grep -q "worst setup slack" "$out/timing.txt" || { echo "synth: no slack in the timing report"; exit 1; }
+
+# The verdict is the slack of the whole design by the layout estimate and the
+# 5% derate (FLOW-040). The paths of the timing report are timed before any
+# repair and run up to about a tenth of the period later.
+summary=$(grep "FLOW-040" "$out/synth.log" || true)
+[[ -n $summary ]] || { echo "synth: no timing summary in the log"; exit 1; }
+if grep -q "missed by" <<<"$summary"; then
+  echo "synth: setup missed at the slow corner"
+  exit 1
+fi
+echo "$summary"
+grep "worst slack min" "$out/hold.txt" || true

@@ -1,0 +1,57 @@
+# Synthesis of sfu_top at the slow corner: synth.tcl OUT_DIR THREADS LIB..
+set out [lindex $argv 0]
+set threads [lindex $argv 1]
+set libs [lrange $argv 2 end]
+
+# expand a file list
+proc list_sources {list} {
+  set files {}
+  set handle [open $list]
+  foreach word [split [read $handle]] {
+    if {$word eq "" || [string match "+incdir+*" $word]} {
+      continue
+    } elseif {$word eq "-f"} {
+      set nested 1
+    } elseif {[info exists nested]} {
+      unset nested
+      lappend files {*}[list_sources $word]
+    } elseif {[lsearch -exact $files $word] < 0} {
+      lappend files $word
+    }
+  }
+  close $handle
+  return $files
+}
+
+set sources {}
+foreach file [list_sources rtl/sfu.f] {
+  if {[lsearch -exact $sources $file] < 0} {
+    lappend sources $file
+  }
+}
+
+set_thread_count $threads
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+set_design_rules -same_polarity
+read_rtl -top sfu_top -include rtl/include -define SFU_ASAP7_MACROS -ignore_assertions $sources
+link_design
+read_sdc syn/sfu_top.sdc
+
+# Synthesis aims at late paths 5% slower than the library says, to leave room
+# for what layout loses. Without it the adders were built just fast enough and
+# the whole design missed the clock by up to 50 ps from one build to the next.
+set_timing_derate -late 1.05
+
+synthesize
+write_netlist $out/sfu_top.v
+report_cell_usage -flat > $out/stat.txt
+
+set report [open $out/timing.txt w]
+puts $report "worst setup slack [worst_slack -max]"
+puts $report "total negative slack [total_negative_slack -max]"
+close $report
+report_results >> $out/timing.txt
+report_checks -path_count 100000 -slack_max 0 -format end >> $out/timing.txt
+report_checks -path_count 50 -format end >> $out/timing.txt
+report_checks -path_count 20 >> $out/timing.txt
+report_estimate -path_count 4 > $out/estimate.txt
