@@ -57,12 +57,12 @@ Arithmetic
 ----------
 
 Every multiply goes through ``sfu_rng_mac``. It cuts both operands into
-16-bit digits, with a signed top digit of up to 17 bits, registers all digit
+12-bit digits, with a signed top digit of up to 13 bits, registers all digit
 products, reduces them and any addend rows to two rows in a carry-save tree
 and adds those in ``sfu_rng_add``. The adder takes two cycles for any width:
-the first adds each 32-bit chunk for both carry-ins and the second selects.
+the first adds each 24-bit chunk for both carry-ins and the second selects.
 So a multiply-add of any size has a latency of four cycles, and no carry
-chain is longer than 32 bits.
+chain is longer than 24 bits.
 
 The factor N × 32 is a power of two and is placed as low zero bits of the
 drift operand, so the third product is 2D (16 bits, signed) times the

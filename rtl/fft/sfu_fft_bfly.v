@@ -25,11 +25,13 @@ module sfu_fft_bfly (
   // verilator lint_on UNUSEDPARAM
 
   localparam LOW_W = FFT_MUL_SPLIT + 1;
-  localparam PART_W = FFT_MUL_HIGH_W + FFT_TW_W;
   localparam PART_LOW_W = LOW_W + FFT_TW_W;
   localparam SUM_W = PART_LOW_W + 1;
   localparam ROUND_W = FFT_TW_FRAC - FFT_MUL_SPLIT;
   localparam ADD_W = FFT_PROD_W + 1;
+  localparam TW_SPLIT = FFT_TW_W / 2;
+  localparam TW_HIGH_W = FFT_TW_W - TW_SPLIT;
+  localparam TW_LOW_W = TW_SPLIT + 1;
   localparam signed [SUM_W-1:0] PROD_ROUND = 1 << (ROUND_W - 1);
   localparam signed [ADD_W-1:0] ZERO = 0;
   localparam signed [ADD_W-1:0] OUT_MAX = (1 <<< (CIR_W - 1)) - 1;
@@ -42,46 +44,73 @@ module sfu_fft_bfly (
   wire signed [FFT_MUL_HIGH_W-1:0] b_im_high_s2 = fft_b_s2[FFT_WORD_W-1:CIR_W+FFT_MUL_SPLIT];
   wire signed [LOW_W-1:0] b_re_low_s2 = {1'b0, fft_b_s2[FFT_MUL_SPLIT-1:0]};
   wire signed [LOW_W-1:0] b_im_low_s2 = {1'b0, fft_b_s2[CIR_W+FFT_MUL_SPLIT-1:CIR_W]};
-  wire signed [FFT_TW_W-1:0] w_re_s2 = fft_tw_re_s2;
-  wire signed [FFT_TW_W-1:0] w_im_s2 = fft_tw_im_s2;
+  wire signed [TW_HIGH_W-1:0] w_re_high_s2 = fft_tw_re_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_HIGH_W-1:0] w_im_high_s2 = fft_tw_im_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_LOW_W-1:0] w_re_low_s2 = {1'b0, fft_tw_re_s2[TW_SPLIT-1:0]};
+  wire signed [TW_LOW_W-1:0] w_im_low_s2 = {1'b0, fft_tw_im_s2[TW_SPLIT-1:0]};
 
   // partial products
-  reg signed [PART_W-1:0] rr_high_s3;
-  reg signed [PART_W-1:0] ii_high_s3;
-  reg signed [PART_W-1:0] ri_high_s3;
-  reg signed [PART_W-1:0] ir_high_s3;
-  reg signed [PART_LOW_W-1:0] rr_low_s3;
-  reg signed [PART_LOW_W-1:0] ii_low_s3;
-  reg signed [PART_LOW_W-1:0] ri_low_s3;
-  reg signed [PART_LOW_W-1:0] ir_low_s3;
+  // Both operands are split, because a product with the whole twiddle missed
+  // the clock at the slow corner. The quarter products are summed at once in
+  // the next stage.
+  reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] rr_high_top_s3;
+  reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] ii_high_top_s3;
+  reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] ri_high_top_s3;
+  reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] ir_high_top_s3;
+  reg signed [FFT_MUL_HIGH_W+TW_LOW_W-1:0] rr_high_bottom_s3;
+  reg signed [FFT_MUL_HIGH_W+TW_LOW_W-1:0] ii_high_bottom_s3;
+  reg signed [FFT_MUL_HIGH_W+TW_LOW_W-1:0] ri_high_bottom_s3;
+  reg signed [FFT_MUL_HIGH_W+TW_LOW_W-1:0] ir_high_bottom_s3;
+  reg signed [LOW_W+TW_HIGH_W-1:0] rr_low_top_s3;
+  reg signed [LOW_W+TW_HIGH_W-1:0] ii_low_top_s3;
+  reg signed [LOW_W+TW_HIGH_W-1:0] ri_low_top_s3;
+  reg signed [LOW_W+TW_HIGH_W-1:0] ir_low_top_s3;
+  reg signed [LOW_W+TW_LOW_W-1:0] rr_low_bottom_s3;
+  reg signed [LOW_W+TW_LOW_W-1:0] ii_low_bottom_s3;
+  reg signed [LOW_W+TW_LOW_W-1:0] ri_low_bottom_s3;
+  reg signed [LOW_W+TW_LOW_W-1:0] ir_low_bottom_s3;
 
   always @(posedge clk) begin
-    rr_high_s3 <= b_re_high_s2 * w_re_s2;
-    ii_high_s3 <= b_im_high_s2 * w_im_s2;
-    ri_high_s3 <= b_re_high_s2 * w_im_s2;
-    ir_high_s3 <= b_im_high_s2 * w_re_s2;
-    rr_low_s3  <= b_re_low_s2 * w_re_s2;
-    ii_low_s3  <= b_im_low_s2 * w_im_s2;
-    ri_low_s3  <= b_re_low_s2 * w_im_s2;
-    ir_low_s3  <= b_im_low_s2 * w_re_s2;
+    rr_high_top_s3 <= b_re_high_s2 * w_re_high_s2;
+    ii_high_top_s3 <= b_im_high_s2 * w_im_high_s2;
+    ri_high_top_s3 <= b_re_high_s2 * w_im_high_s2;
+    ir_high_top_s3 <= b_im_high_s2 * w_re_high_s2;
+    rr_high_bottom_s3 <= b_re_high_s2 * w_re_low_s2;
+    ii_high_bottom_s3 <= b_im_high_s2 * w_im_low_s2;
+    ri_high_bottom_s3 <= b_re_high_s2 * w_im_low_s2;
+    ir_high_bottom_s3 <= b_im_high_s2 * w_re_low_s2;
+    rr_low_top_s3 <= b_re_low_s2 * w_re_high_s2;
+    ii_low_top_s3 <= b_im_low_s2 * w_im_high_s2;
+    ri_low_top_s3 <= b_re_low_s2 * w_im_high_s2;
+    ir_low_top_s3 <= b_im_low_s2 * w_re_high_s2;
+    rr_low_bottom_s3 <= b_re_low_s2 * w_re_low_s2;
+    ii_low_bottom_s3 <= b_im_low_s2 * w_im_low_s2;
+    ri_low_bottom_s3 <= b_re_low_s2 * w_im_low_s2;
+    ir_low_bottom_s3 <= b_im_low_s2 * w_re_low_s2;
   end
 
-  // partial sums
-  function signed [SUM_W-1:0] widen;
-    input signed [PART_W-1:0] value;
-    begin
-      widen = {{(SUM_W - PART_W) {value[PART_W-1]}}, value};
-    end
-  endfunction
+  // whole partial products
+  // The quarter products widen by their sign, as all operands are signed.
+  // verilator lint_off WIDTHEXPAND
+  wire signed [SUM_W-1:0] rr_high_s3 = (rr_high_top_s3 <<< TW_SPLIT) + rr_high_bottom_s3;
+  wire signed [SUM_W-1:0] ii_high_s3 = (ii_high_top_s3 <<< TW_SPLIT) + ii_high_bottom_s3;
+  wire signed [SUM_W-1:0] ri_high_s3 = (ri_high_top_s3 <<< TW_SPLIT) + ri_high_bottom_s3;
+  wire signed [SUM_W-1:0] ir_high_s3 = (ir_high_top_s3 <<< TW_SPLIT) + ir_high_bottom_s3;
+  wire signed [SUM_W-1:0] rr_low_s3 = (rr_low_top_s3 <<< TW_SPLIT) + rr_low_bottom_s3;
+  wire signed [SUM_W-1:0] ii_low_s3 = (ii_low_top_s3 <<< TW_SPLIT) + ii_low_bottom_s3;
+  wire signed [SUM_W-1:0] ri_low_s3 = (ri_low_top_s3 <<< TW_SPLIT) + ri_low_bottom_s3;
+  wire signed [SUM_W-1:0] ir_low_s3 = (ir_low_top_s3 <<< TW_SPLIT) + ir_low_bottom_s3;
+  // verilator lint_on WIDTHEXPAND
 
-  reg signed [SUM_W-1:0] re_high_s4;
-  reg signed [SUM_W-1:0] im_high_s4;
-  reg signed [SUM_W-1:0] re_low_s4;
-  reg signed [SUM_W-1:0] im_low_s4;
+  // partial sums
+  reg signed  [SUM_W-1:0] re_high_s4;
+  reg signed  [SUM_W-1:0] im_high_s4;
+  reg signed  [SUM_W-1:0] re_low_s4;
+  reg signed  [SUM_W-1:0] im_low_s4;
 
   always @(posedge clk) begin
-    re_high_s4 <= widen(rr_high_s3) - widen(ii_high_s3);
-    im_high_s4 <= widen(ri_high_s3) + widen(ir_high_s3);
+    re_high_s4 <= rr_high_s3 - ii_high_s3;
+    im_high_s4 <= ri_high_s3 + ir_high_s3;
     re_low_s4  <= rr_low_s3 - ii_low_s3;
     im_low_s4  <= ri_low_s3 + ir_low_s3;
   end
@@ -106,16 +135,12 @@ module sfu_fft_bfly (
   reg signed [CIR_W-1:0] a_im_s3;
   reg signed [CIR_W-1:0] a_re_s4;
   reg signed [CIR_W-1:0] a_im_s4;
-  reg signed [CIR_W-1:0] a_re_s5;
-  reg signed [CIR_W-1:0] a_im_s5;
 
   always @(posedge clk) begin
     a_re_s3 <= a_re_s2;
     a_im_s3 <= a_im_s2;
     a_re_s4 <= a_re_s3;
     a_im_s4 <= a_im_s3;
-    a_re_s5 <= a_re_s4;
-    a_im_s5 <= a_im_s4;
   end
 
   reg halve_s3;
@@ -144,13 +169,24 @@ module sfu_fft_bfly (
   end
 
   // add, subtract and halve
-  wire signed [ADD_W-1:0] a_re_ext_s5 = mult_s5 ? ZERO : {{(ADD_W - CIR_W) {a_re_s5[CIR_W-1]}}, a_re_s5};
-  wire signed [ADD_W-1:0] a_im_ext_s5 = mult_s5 ? ZERO : {{(ADD_W - CIR_W) {a_im_s5[CIR_W-1]}}, a_im_s5};
-  wire signed [ADD_W-1:0] round_s5 = halve_s5 ? 1 : 0;
-  wire signed [ADD_W-1:0] sum_re_s5 = a_re_ext_s5 + p_re_s5 + round_s5;
-  wire signed [ADD_W-1:0] sum_im_s5 = a_im_ext_s5 + p_im_s5 + round_s5;
-  wire signed [ADD_W-1:0] dif_re_s5 = a_re_ext_s5 - p_re_s5 + round_s5;
-  wire signed [ADD_W-1:0] dif_im_s5 = a_im_ext_s5 - p_im_s5 + round_s5;
+  // The rounding bit joins the upper operand a cycle early, so that the last
+  // stage adds two words only.
+  wire signed [ADD_W-1:0] a_re_ext_s4 = mult_s4 ? ZERO : {{(ADD_W - CIR_W) {a_re_s4[CIR_W-1]}}, a_re_s4};
+  wire signed [ADD_W-1:0] a_im_ext_s4 = mult_s4 ? ZERO : {{(ADD_W - CIR_W) {a_im_s4[CIR_W-1]}}, a_im_s4};
+  wire signed [ADD_W-1:0] round_s4 = halve_s4 ? 1 : 0;
+
+  reg signed [ADD_W-1:0] a_re_round_s5;
+  reg signed [ADD_W-1:0] a_im_round_s5;
+
+  always @(posedge clk) begin
+    a_re_round_s5 <= a_re_ext_s4 + round_s4;
+    a_im_round_s5 <= a_im_ext_s4 + round_s4;
+  end
+
+  wire signed [ADD_W-1:0] sum_re_s5 = a_re_round_s5 + p_re_s5;
+  wire signed [ADD_W-1:0] sum_im_s5 = a_im_round_s5 + p_im_s5;
+  wire signed [ADD_W-1:0] dif_re_s5 = a_re_round_s5 - p_re_s5;
+  wire signed [ADD_W-1:0] dif_im_s5 = a_im_round_s5 - p_im_s5;
   wire signed [ADD_W-1:0] lo_re_s5 = halve_s5 ? (sum_re_s5 >>> 1) : sum_re_s5;
   wire signed [ADD_W-1:0] lo_im_s5 = halve_s5 ? (sum_im_s5 >>> 1) : sum_im_s5;
   wire signed [ADD_W-1:0] hi_re_s5 = mult_s5 ? lo_re_s5 : halve_s5 ? (dif_re_s5 >>> 1) : dif_re_s5;

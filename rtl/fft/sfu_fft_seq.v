@@ -163,11 +163,11 @@ module sfu_fft_seq #(
   // bits below it, both shifted so the exponent counts in units of W_N.
   function [FFT_BFLY*TW_EXP_W-1:0] twiddle_exp;
     input [INDEX_W-1:0] base_index;
-    input [FFT_PASS_W-1:0] pass;
+    input [FFT_PASS_W-1:0] bit_pos;
+    input [FFT_PASS_W-1:0] base;
+    input forward;
     integer i;
     integer j;
-    reg [FFT_PASS_W-1:0] bit_pos;
-    reg [FFT_PASS_W-1:0] base;
     reg [1:0] lane_rot;
     reg [INDEX_W-1:0] index;
     reg [INDEX_W-1:0] reversed;
@@ -177,14 +177,12 @@ module sfu_fft_seq #(
     reg [3:0] lane;
     begin
       twiddle_exp = {FFT_BFLY * TW_EXP_W{1'b0}};
-      bit_pos = pass_bit(pass);
-      base = pass_base(pass);
       lane_rot = 2'd3 - bit_pos[1:0] + base[1:0];
       for (i = 0; i < FFT_BFLY; i = i + 1) begin
         lane  = i[3:0];
         index = base_index | ({{(INDEX_W - FFT_WINDOW_W) {1'b0}}, rotr4(lane, lane_rot)} << base);
         for (j = 0; j < INDEX_W; j = j + 1) reversed[j] = index[INDEX_W-1-j];
-        if (pass < PASS_MULT) kept = reversed << (bit_pos + 1'b1);
+        if (forward) kept = reversed << (bit_pos + 1'b1);
         else kept = index << (PASS_MULT - bit_pos);
         twiddle_exp[i*TW_EXP_W+:TW_EXP_W] = kept[INDEX_W-1:1];
       end
@@ -198,6 +196,13 @@ module sfu_fft_seq #(
   reg [COUNT_W-1:0] seq_count;
   reg [GAP_W-1:0] seq_gap;
 
+  // The pass decode is registered beside the pass counter, because the
+  // twiddle exponents behind it missed the clock when decoded in the issue
+  // cycle.
+  reg [FFT_PASS_W-1:0] seq_bit;
+  reg [FFT_PASS_W-1:0] seq_base;
+  reg seq_forward;
+
   wire seq_issue = seq_run && (seq_gap == {GAP_W{1'b0}});
   wire seq_mult = (seq_pass == PASS_MULT);
   wire seq_pass_end = seq_mult ? (seq_count == COUNT_LAST_MULT) : (seq_count == COUNT_LAST);
@@ -206,27 +211,39 @@ module sfu_fft_seq #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_run   <= 1'b0;
-      seq_spec  <= 1'b0;
-      seq_pass  <= {FFT_PASS_W{1'b0}};
+      seq_run <= 1'b0;
+      seq_spec <= 1'b0;
+      seq_pass <= {FFT_PASS_W{1'b0}};
       seq_count <= {COUNT_W{1'b0}};
-      seq_gap   <= {GAP_W{1'b0}};
+      seq_gap <= {GAP_W{1'b0}};
+      seq_bit <= pass_bit({FFT_PASS_W{1'b0}});
+      seq_base <= pass_base({FFT_PASS_W{1'b0}});
+      seq_forward <= 1'b1;
     end else if (fft_abort) begin
       seq_run <= 1'b0;
     end else if (fft_frame_start || fft_spec_start) begin
-      seq_run   <= 1'b1;
-      seq_spec  <= fft_spec_start;
-      seq_pass  <= {FFT_PASS_W{1'b0}};
+      seq_run <= 1'b1;
+      seq_spec <= fft_spec_start;
+      seq_pass <= {FFT_PASS_W{1'b0}};
       seq_count <= {COUNT_W{1'b0}};
-      seq_gap   <= {GAP_W{1'b0}};
+      seq_gap <= {GAP_W{1'b0}};
+      seq_bit <= pass_bit({FFT_PASS_W{1'b0}});
+      seq_base <= pass_base({FFT_PASS_W{1'b0}});
+      seq_forward <= 1'b1;
     end else if (seq_run) begin
       if (!seq_issue) begin
         seq_gap <= seq_gap - 1'b1;
       end else if (seq_pass_end) begin
         seq_count <= {COUNT_W{1'b0}};
         seq_gap   <= GAP_CYCLES;
-        if (seq_last_pass) seq_run <= 1'b0;
-        else seq_pass <= seq_pass + 1'b1;
+        if (seq_last_pass) begin
+          seq_run <= 1'b0;
+        end else begin
+          seq_pass <= seq_pass + 1'b1;
+          seq_bit <= pass_bit(seq_pass + 1'b1);
+          seq_base <= pass_base(seq_pass + 1'b1);
+          seq_forward <= (seq_pass + 1'b1) < PASS_MULT;
+        end
       end else begin
         seq_count <= seq_count + 1'b1;
       end
@@ -237,10 +254,10 @@ module sfu_fft_seq #(
   // half so that its eight points always reach the upper butterfly inputs.
   // Only the low bits of the paired index bit set the rotation.
   // verilator lint_off UNUSEDSIGNAL
-  wire [FFT_PASS_W-1:0] rd_bit = pass_bit(seq_pass);
+  wire [FFT_PASS_W-1:0] rd_bit = seq_bit;
   wire [FFT_PASS_W-1:0] wr_bit;
   // verilator lint_on UNUSEDSIGNAL
-  wire [FFT_PASS_W-1:0] rd_base = pass_base(seq_pass);
+  wire [FFT_PASS_W-1:0] rd_base = seq_base;
   wire [GROUP_W-1:0] rd_group = pass_group(seq_pass, seq_count);
   wire [INDEX_W-1:0] rd_index = group_index(rd_group, rd_base);
   wire [BANK_SEL_W-1:0] rd_xor = digit_xor(rd_index);
@@ -279,7 +296,7 @@ module sfu_fft_seq #(
       fft_halve_s0 <= seq_pass <= PASS_MULT;
       fft_spec_cap_s0 <= seq_issue && !fft_abort && seq_spec && (seq_pass == PASS_LAST_SPEC);
       fft_group_s0 <= rd_group;
-      fft_tw_exp_s0 <= twiddle_exp(rd_index, seq_pass);
+      fft_tw_exp_s0 <= twiddle_exp(rd_index, seq_bit, seq_base, seq_forward);
     end
   end
 

@@ -33,8 +33,8 @@ module sfu_fpd_mag #(
       wire [CIR_W-1:0] fpd_abs_re;
       wire [CIR_W-1:0] fpd_abs_im;
       wire fpd_im_bigger;
-      wire [CIR_W-1:0] fpd_big;
-      wire [CIR_W-1:0] fpd_small;
+      wire [MAG_W-1:0] fpd_im_first;
+      wire [MAG_W-1:0] fpd_re_first;
 
       // absolute values, -2^23 fits the unsigned width
       assign fpd_re = fpd_cir_data[lane*CIR_WORD_W+:CIR_W];
@@ -48,14 +48,16 @@ module sfu_fpd_mag #(
       end
 
       // max plus half the min
+      // Both sums are formed beside the compare, which only picks one, so the
+      // compare and the add do not follow each other.
       assign fpd_im_bigger = (fpd_abs_im_s1[lane*CIR_W+:CIR_W] > fpd_abs_re_s1[lane*CIR_W+:CIR_W]);
-      assign fpd_big = fpd_im_bigger ? fpd_abs_im_s1[lane*CIR_W+:CIR_W] :
-          fpd_abs_re_s1[lane*CIR_W+:CIR_W];
-      assign fpd_small = fpd_im_bigger ? fpd_abs_re_s1[lane*CIR_W+:CIR_W] :
-          fpd_abs_im_s1[lane*CIR_W+:CIR_W];
+      assign fpd_im_first = {1'b0, fpd_abs_im_s1[lane*CIR_W+:CIR_W]} +
+          ({1'b0, fpd_abs_re_s1[lane*CIR_W+:CIR_W]} >> 1);
+      assign fpd_re_first = {1'b0, fpd_abs_re_s1[lane*CIR_W+:CIR_W]} +
+          ({1'b0, fpd_abs_im_s1[lane*CIR_W+:CIR_W]} >> 1);
 
       always @(posedge clk) begin
-        fpd_mag_s2[lane*MAG_W+:MAG_W] <= {1'b0, fpd_big} + ({1'b0, fpd_small} >> 1);
+        fpd_mag_s2[lane*MAG_W+:MAG_W] <= fpd_im_bigger ? fpd_im_first : fpd_re_first;
       end
     end
   endgenerate

@@ -1,7 +1,7 @@
 // Multi-cycle restoring divider, one quotient bit every two cycles
 // We first check that the quotient fits in QUOT_W bits (overflow), then
 // produce one quotient bit per step. A step splits the compare-subtract of
-// the partial remainder in two cycles: the first adds the 32-bit low chunk
+// the partial remainder in two cycles: the first adds the 24-bit low chunk
 // and both variants of the high chunk, the second selects. The quotient is
 // held after div_done until the next start.
 
@@ -21,7 +21,7 @@ module sfu_rng_div #(
 );
 
   localparam REM_W = DEN_W + 1;
-  localparam LOW_W = 32;
+  localparam LOW_W = 24;
   localparam HIGH_W = REM_W - LOW_W;
   localparam HEAD_W = NUM_W - QUOT_W;
   localparam STEP_W = 7;

@@ -1,5 +1,5 @@
 // Pipelined signed multiply-add, result = a * b + addends + carry_in mod 2^WIDTH
-// We cut both operands into 16-bit digits (the top digit signed, up to 17
+// We cut both operands into 12-bit digits (the top digit signed, up to 13
 // bits), register every digit product, reduce the products and the addend
 // rows to two rows with a carry-save tree and finish with the two-stage
 // carry-select adder. The latency is MAC_LATENCY = 4 cycles for any width.
@@ -18,7 +18,9 @@ module sfu_rng_mac #(
     output wire [WIDTH-1:0] mac_result
 );
 
-  localparam DIGIT_W = 16;
+  // A 17 x 17 digit product missed the clock at the slow corner behind the
+  // operand fan-out, so the digits are 12 bits and the tree takes more rows.
+  localparam DIGIT_W = 12;
   localparam DIGITS_A = (A_W + DIGIT_W - 2) / DIGIT_W;
   localparam DIGITS_B = (B_W + DIGIT_W - 2) / DIGIT_W;
   localparam EXT_A_W = DIGITS_A * DIGIT_W + 2;
