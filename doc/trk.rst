@@ -134,6 +134,11 @@ OK for a controller at or above CTRL_COUNT leaves the state alone and gives
 a RANGE result with status ``TRK_NO_STATE`` and zero values. Results come
 one per cycle at most and never wait.
 
+The per-controller tables hold CTRL_COUNT entries and are read through a
+multiplexer over the entries in use, so a build with three or five
+controllers carries no spare state. A controller number is checked against
+CTRL_COUNT as it arrives, before it selects an entry.
+
 Clear and aging
 ---------------
 

@@ -12,6 +12,9 @@ localparam TRK_R_SUM_W = 60;
 localparam TRK_V_SUM_W = 84;
 localparam TRK_P_SUM_W = 74;
 
+// controller table index, one bit even for a single controller
+localparam TRK_INDEX_W = (CTRL_COUNT > 4) ? 3 : (CTRL_COUNT > 2) ? 2 : 1;
+
 // loop stages: state read into L1, write back from L9, result from L15
 localparam TRK_LOOP_LAST = 9;
 localparam TRK_STAGES = 14;

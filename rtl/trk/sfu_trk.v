@@ -43,17 +43,36 @@ module sfu_trk #(
 
   localparam integer LAST_SLOT_INDEX = TRK_SLOTS - 1;
   localparam [TRK_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[TRK_SLOT_W-1:0];
-  localparam [CTRL_ID_W:0] CTRL_LIMIT = CTRL_COUNT;
+  localparam integer CTRL_COUNT_VALUE = CTRL_COUNT;
+  localparam [CTRL_ID_W:0] CTRL_LIMIT = CTRL_COUNT_VALUE[CTRL_ID_W:0];
   localparam [TIME_W-1:0] GAIN_DT_MIN = RATE_GAIN_DT_MIN;
   localparam GAIN_DT_MIN_LOG2 = 16;
   localparam DT_LIMIT_SHIFT = 7;
   localparam FRONT_STAGES = 5;
 
   // Keep a controller index inside the table, the value is unused otherwise.
-  function [CTRL_ID_W-1:0] table_index;
+  function [TRK_INDEX_W-1:0] table_index;
     input [CTRL_ID_W-1:0] ctrl;
     begin
-      table_index = ({1'b0, ctrl} < CTRL_LIMIT) ? ctrl : {CTRL_ID_W{1'b0}};
+      table_index = ({1'b0, ctrl} < CTRL_LIMIT) ? ctrl[TRK_INDEX_W-1:0] : {TRK_INDEX_W{1'b0}};
+    end
+  endfunction
+
+  // controller number of a table index
+  function [CTRL_ID_W-1:0] ctrl_number;
+    input [TRK_INDEX_W-1:0] index;
+    begin
+      ctrl_number = {CTRL_ID_W{1'b0}};
+      ctrl_number[TRK_INDEX_W-1:0] = index;
+    end
+  endfunction
+
+  // One-hot controller select, so that no read passes the last controller.
+  function [CTRL_COUNT-1:0] ctrl_select;
+    input [TRK_INDEX_W-1:0] index;
+    integer i;
+    begin
+      for (i = 0; i < CTRL_COUNT; i = i + 1) ctrl_select[i] = index == i[TRK_INDEX_W-1:0];
     end
   endfunction
 
@@ -126,7 +145,7 @@ module sfu_trk #(
   reg [CTRL_COUNT-1:0] issue_remaining;
   reg [CTRL_COUNT-1:0] issue_remaining_next;
   reg issue_pick_any;
-  reg [CTRL_ID_W-1:0] issue_pick;
+  reg [TRK_INDEX_W-1:0] issue_pick;
 
   // loop interface
   wire [CTRL_COUNT-1:0] loop_update_mask;
@@ -139,19 +158,28 @@ module sfu_trk #(
   wire loop_wb_force;
 
   // aging
-  wire [CTRL_ID_W-1:0] trk_age_ptr;
+  wire [TRK_INDEX_W-1:0] trk_age_ptr;
   wire [CTRL_COUNT-1:0] trk_age_kill;
   reg [CTRL_COUNT-1:0] trk_age_hold;
+
+  // controller table reads
+  reg [TIME_W-1:0] in_copy_time;
+  reg [RANGE_W-1:0] issue_state_r;
+  reg [RATE_W-1:0] issue_state_v;
+  reg [TIME_W-1:0] issue_state_t;
+  reg wb_force;
+  reg [TIME_W-1:0] age_state_t;
 
   integer c;
   integer s;
 
   // accept
   wire trk_accept = rng_out_valid && trk_in_ready;
-  wire [CTRL_ID_W-1:0] in_index = table_index(rng_out_ctrl);
+  wire [TRK_INDEX_W-1:0] in_index = table_index(rng_out_ctrl);
   wire in_update = rng_out_type == CMD_RANGE && rng_out_status == ST_OK &&
       {1'b0, rng_out_ctrl} < CTRL_LIMIT;
-  wire in_copy_valid = trk_copy_valid[in_index] && !host_trk_clear[in_index];
+  wire [CTRL_COUNT-1:0] in_select = ctrl_select(in_index);
+  wire in_copy_valid = |(trk_copy_valid & ~host_trk_clear & in_select);
 
   // ready stays low in reset and in the first cycle after it
   always @(posedge clk or negedge rst_n) begin
@@ -187,7 +215,7 @@ module sfu_trk #(
       trk_copy_valid <= {CTRL_COUNT{1'b0}};
     end else begin
       for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-        if (trk_accept && in_update && in_index == c[CTRL_ID_W-1:0]) begin
+        if (trk_accept && in_update && in_index == c[TRK_INDEX_W-1:0]) begin
           trk_copy_valid[c] <= 1'b1;
         end else if ((host_trk_clear[c] && trk_in_flight[c] == 0) || trk_age_kill[c]) begin
           trk_copy_valid[c] <= 1'b0;
@@ -215,7 +243,7 @@ module sfu_trk #(
     trk_front_slot[1] <= trk_accept_ptr;
     trk_front_update[1] <= in_update;
     trk_front_copy_valid[1] <= in_copy_valid;
-    trk_copy_time_s1 <= trk_copy_time[in_index];
+    trk_copy_time_s1 <= in_copy_time;
     trk_tk_s1 <= rng_out_tk;
     trk_tp_s1 <= rng_out_tp;
     trk_tof_s1 <= rng_out_tof;
@@ -408,11 +436,11 @@ module sfu_trk #(
 
     // lowest requested controller
     issue_pick_any = 1'b0;
-    issue_pick = {CTRL_ID_W{1'b0}};
+    issue_pick = {TRK_INDEX_W{1'b0}};
     for (c = CTRL_COUNT - 1; c >= 0; c = c - 1) begin
       if (issue_remaining[c]) begin
         issue_pick_any = 1'b1;
-        issue_pick = c[CTRL_ID_W-1:0];
+        issue_pick = c[TRK_INDEX_W-1:0];
       end
     end
     issue_remaining_next = issue_remaining;
@@ -425,7 +453,7 @@ module sfu_trk #(
     if (head_done) begin
       if (head_type == CMD_PREDICT) begin
         issue_kind = TRK_KIND_PREDICT;
-        issue_ctrl = issue_pick;
+        issue_ctrl = ctrl_number(issue_pick);
         if (!issue_pick_any) begin
           issue_free = 1'b1;
         end else if (!loop_update_mask[issue_pick]) begin
@@ -457,7 +485,9 @@ module sfu_trk #(
     end
   end
 
-  wire [CTRL_ID_W-1:0] issue_index = table_index(issue_ctrl);
+  wire [TRK_INDEX_W-1:0] issue_index = table_index(issue_ctrl);
+  wire [CTRL_COUNT-1:0] issue_select = ctrl_select(issue_index);
+  wire issue_state_valid = |(trk_state_valid & issue_select);
 
   sfu_trk_loop #(
       .CTRL_COUNT(CTRL_COUNT)
@@ -477,10 +507,10 @@ module sfu_trk #(
       .loop_gain(head_gain),
       .loop_reinit(head_reinit),
       .loop_alpha(cfg_trk_alpha),
-      .loop_state_valid(trk_state_valid[issue_index]),
-      .loop_state_r(trk_state_r[issue_index]),
-      .loop_state_v(trk_state_v[issue_index]),
-      .loop_state_t(trk_state_t[issue_index]),
+      .loop_state_valid(issue_state_valid),
+      .loop_state_r(issue_state_r),
+      .loop_state_v(issue_state_v),
+      .loop_state_t(issue_state_t),
       .loop_update_mask(loop_update_mask),
       .loop_active(loop_active),
       .loop_wb_valid(loop_wb_valid),
@@ -496,8 +526,8 @@ module sfu_trk #(
   // A clear reinitializes every update already in flight for that
   // controller. Updates leave in order, so we count how many of the next
   // write-backs must reinitialize.
-  wire [CTRL_ID_W-1:0] wb_index = table_index(loop_wb_ctrl);
-  assign loop_wb_force = trk_force[wb_index] != 0 || host_trk_clear[wb_index];
+  wire [TRK_INDEX_W-1:0] wb_index = table_index(loop_wb_ctrl);
+  assign loop_wb_force = wb_force;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,11 +537,11 @@ module sfu_trk #(
       end
     end else begin
       for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-        trk_in_flight[c] <= trk_in_flight[c] + {{(TRK_COUNT_W - 1) {1'b0}}, trk_accept && in_update && in_index == c[CTRL_ID_W-1:0]} -
-            {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[CTRL_ID_W-1:0]};
+        trk_in_flight[c] <= trk_in_flight[c] + {{(TRK_COUNT_W - 1) {1'b0}}, trk_accept && in_update && in_index == c[TRK_INDEX_W-1:0]} -
+            {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0]};
         if (host_trk_clear[c]) begin
-          trk_force[c] <= trk_in_flight[c] - {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[CTRL_ID_W-1:0]};
-        end else if (loop_wb_valid && wb_index == c[CTRL_ID_W-1:0] && trk_force[c] != 0) begin
+          trk_force[c] <= trk_in_flight[c] - {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0]};
+        end else if (loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0] && trk_force[c] != 0) begin
           trk_force[c] <= trk_force[c] - 1'b1;
         end
       end
@@ -524,7 +554,7 @@ module sfu_trk #(
       trk_state_valid <= {CTRL_COUNT{1'b0}};
     end else begin
       for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-        if (loop_wb_valid && wb_index == c[CTRL_ID_W-1:0]) begin
+        if (loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0]) begin
           trk_state_valid[c] <= 1'b1;
         end else if (host_trk_clear[c] || trk_age_kill[c]) begin
           trk_state_valid[c] <= 1'b0;
@@ -541,15 +571,45 @@ module sfu_trk #(
     end
   end
 
+  // table reads, a plain multiplexer over the controllers in use
+  wire [CTRL_COUNT-1:0] wb_select = ctrl_select(wb_index);
+  wire [CTRL_COUNT-1:0] age_select = ctrl_select(trk_age_ptr);
+
+  always @(*) begin
+    in_copy_time = {TIME_W{1'b0}};
+    issue_state_r = {RANGE_W{1'b0}};
+    issue_state_v = {RATE_W{1'b0}};
+    issue_state_t = {TIME_W{1'b0}};
+    wb_force = 1'b0;
+    age_state_t = {TIME_W{1'b0}};
+    for (c = 0; c < CTRL_COUNT; c = c + 1) begin
+      if (in_select[c]) begin
+        in_copy_time = trk_copy_time[c];
+      end
+      if (issue_select[c]) begin
+        issue_state_r = trk_state_r[c];
+        issue_state_v = trk_state_v[c];
+        issue_state_t = trk_state_t[c];
+      end
+      if (wb_select[c]) begin
+        wb_force = trk_force[c] != 0 || host_trk_clear[c];
+      end
+      if (age_select[c]) begin
+        age_state_t = trk_state_t[c];
+      end
+    end
+  end
+
   // aging
   always @(*) begin
     for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-      trk_age_hold[c] = trk_in_flight[c] != 0 || (trk_accept && in_update && in_index == c[CTRL_ID_W-1:0]);
+      trk_age_hold[c] = trk_in_flight[c] != 0 || (trk_accept && in_update && in_index == c[TRK_INDEX_W-1:0]);
     end
   end
 
   sfu_trk_age #(
-      .CTRL_COUNT(CTRL_COUNT)
+      .CTRL_COUNT(CTRL_COUNT),
+      .INDEX_W(TRK_INDEX_W)
   ) u_age (
       .clk(clk),
       .rst_n(rst_n),
@@ -557,10 +617,10 @@ module sfu_trk #(
       .cfg_trk_dt_limit(cfg_trk_dt_limit),
       .age_state_valid(trk_state_valid),
       .age_ptr(trk_age_ptr),
-      .age_state_t(trk_state_t[trk_age_ptr]),
+      .age_state_t(age_state_t),
       .age_hold(trk_age_hold),
       .age_wb_valid(loop_wb_valid),
-      .age_wb_ctrl(loop_wb_ctrl),
+      .age_wb_ctrl(wb_index),
       .age_kill(trk_age_kill)
   );
 

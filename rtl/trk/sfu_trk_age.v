@@ -5,18 +5,19 @@
 // since its time was read, is left alone until the next round.
 
 module sfu_trk_age #(
-    parameter CTRL_COUNT = 8
+    parameter CTRL_COUNT = 8,
+    parameter INDEX_W = 3
 ) (
     input wire clk,
     input wire rst_n,
     input wire [39:0] sys_time,
     input wire [31:0] cfg_trk_dt_limit,
     input wire [CTRL_COUNT-1:0] age_state_valid,
-    output reg [2:0] age_ptr,
+    output reg [INDEX_W-1:0] age_ptr,
     input wire [39:0] age_state_t,
     input wire [CTRL_COUNT-1:0] age_hold,
     input wire age_wb_valid,
-    input wire [2:0] age_wb_ctrl,
+    input wire [INDEX_W-1:0] age_wb_ctrl,
     output reg [CTRL_COUNT-1:0] age_kill
 );
 
@@ -28,16 +29,27 @@ module sfu_trk_age #(
   localparam AGE_STAGES = 5;
   localparam DT_LIMIT_SHIFT = 7;
   localparam integer LAST_CTRL_INDEX = CTRL_COUNT - 1;
-  localparam [CTRL_ID_W-1:0] LAST_CTRL = LAST_CTRL_INDEX[CTRL_ID_W-1:0];
+  localparam [INDEX_W-1:0] LAST_CTRL = LAST_CTRL_INDEX[INDEX_W-1:0];
+
+  // One-hot controller select, so that no read passes the last controller.
+  function [CTRL_COUNT-1:0] ctrl_select;
+    input [INDEX_W-1:0] index;
+    integer i;
+    begin
+      for (i = 0; i < CTRL_COUNT; i = i + 1) ctrl_select[i] = index == i[INDEX_W-1:0];
+    end
+  endfunction
 
   reg [AGE_STAGES:1] age_valid;
-  reg [CTRL_ID_W-1:0] age_ctrl[1:AGE_STAGES];
+  reg [INDEX_W-1:0] age_ctrl[1:AGE_STAGES];
   reg [AGE_STAGES:1] age_touched;
   reg [TIME_W-1:0] age_now_s1;
   reg [TIME_W-1:0] age_t_s1;
   reg age_negative_s4;
   reg age_negative_s5;
-  wire [CTRL_ID_W-1:0] age_index = age_ctrl[AGE_STAGES];
+  wire [INDEX_W-1:0] age_index = age_ctrl[AGE_STAGES];
+  wire [CTRL_COUNT-1:0] age_ptr_select = ctrl_select(age_ptr);
+  wire [CTRL_COUNT-1:0] age_index_select = ctrl_select(age_index);
   wire [TIME_W-1:0] age_s3;
   wire [TRK_LIMIT_W-1:0] age_excess_s5;
 
@@ -47,12 +59,12 @@ module sfu_trk_age #(
   // rotation and stage control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_ptr <= {CTRL_ID_W{1'b0}};
+      age_ptr <= {INDEX_W{1'b0}};
       age_valid <= {AGE_STAGES{1'b0}};
       age_touched <= {AGE_STAGES{1'b0}};
     end else begin
-      age_ptr <= (age_ptr == LAST_CTRL) ? {CTRL_ID_W{1'b0}} : age_ptr + 1'b1;
-      age_valid <= {age_valid[AGE_STAGES-1:1], age_state_valid[age_ptr]};
+      age_ptr <= (age_ptr == LAST_CTRL) ? {INDEX_W{1'b0}} : age_ptr + 1'b1;
+      age_valid <= {age_valid[AGE_STAGES-1:1], |(age_state_valid & age_ptr_select)};
       age_touched[1] <= age_wb_valid && age_wb_ctrl == age_ptr;
       for (s = 2; s <= AGE_STAGES; s = s + 1) begin
         age_touched[s] <= age_touched[s-1] || (age_wb_valid && age_wb_ctrl == age_ctrl[s-1]);
@@ -94,12 +106,12 @@ module sfu_trk_age #(
   // invalidate
   wire age_expired = age_valid[AGE_STAGES] && !age_touched[AGE_STAGES] &&
       (age_negative_s5 || !age_excess_s5[TRK_LIMIT_W-1]);
-  wire age_blocked = age_hold[age_index] || (age_wb_valid && age_wb_ctrl == age_index);
+  wire age_blocked = |(age_hold & age_index_select) || (age_wb_valid && age_wb_ctrl == age_index);
 
   always @(*) begin
     age_kill = {CTRL_COUNT{1'b0}};
     for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-      if (age_expired && !age_blocked && age_index == c[CTRL_ID_W-1:0]) age_kill[c] = 1'b1;
+      if (age_expired && !age_blocked && age_index == c[INDEX_W-1:0]) age_kill[c] = 1'b1;
     end
   end
 

@@ -2,6 +2,7 @@
 
 module sfu_trk_checker #(
     parameter CTRL_COUNT = 8,
+    parameter INDEX_W = 3,
     parameter SLOTS = 12,
     parameter SLOT_W = 4,
     parameter COUNT_W = 5,
@@ -15,11 +16,12 @@ module sfu_trk_checker #(
     input logic issue_free,
     input logic [1:0] issue_kind,
     input logic [2:0] issue_ctrl,
+    input logic [INDEX_W-1:0] issue_index,
     input logic head_done,
     input logic [CTRL_COUNT-1:0] loop_update_mask,
     input logic loop_wb_valid,
     input logic loop_wb_force,
-    input logic [2:0] wb_index,
+    input logic [INDEX_W-1:0] wb_index,
     input logic [CTRL_COUNT-1:0] trk_age_kill,
     input logic [COUNT_W-1:0] trk_in_flight[CTRL_COUNT],
     input logic [COUNT_W-1:0] trk_force[CTRL_COUNT],
@@ -36,10 +38,15 @@ module sfu_trk_checker #(
 
   localparam logic [1:0] KIND_REPORT = 2'd2;
 
+  // state reads stay inside the tables
+  a_issue_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_fire && issue_kind != KIND_REPORT |-> int'(issue_ctrl) < CTRL_COUNT);
+
   // no read of a controller whose update is still in the loop
   a_interlock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_fire && issue_kind != KIND_REPORT |-> !loop_update_mask[issue_ctrl]);
+      issue_fire && issue_kind != KIND_REPORT |-> !loop_update_mask[issue_index]);
 
   // every issued operation gives exactly one result, in issue order
   a_result_latency :
@@ -94,6 +101,7 @@ endmodule
 
 bind sfu_trk sfu_trk_checker #(
     .CTRL_COUNT(CTRL_COUNT),
+    .INDEX_W(TRK_INDEX_W),
     .SLOTS(TRK_SLOTS),
     .SLOT_W(TRK_SLOT_W),
     .COUNT_W(TRK_COUNT_W),
@@ -107,6 +115,7 @@ bind sfu_trk sfu_trk_checker #(
     .issue_free(issue_free),
     .issue_kind(issue_kind),
     .issue_ctrl(issue_ctrl),
+    .issue_index(issue_index),
     .head_done(head_done),
     .loop_update_mask(loop_update_mask),
     .loop_wb_valid(loop_wb_valid),
