@@ -33,8 +33,8 @@ register as it is in the access cycle, and a write takes effect at the clock
 edge that completes the access. For example, a write of ``CTRL`` whose access
 completes in cycle C drives ``cfg_rx_enable`` from cycle C + 1.
 
-``pready`` is low while ``rst_n`` is low and in the first cycle after it
-rises. An access phase that falls in that first cycle gets one wait state.
+``pready`` is low while the unit's reset input, the synchronized reset, is
+low and in the first cycle after it rises. An access phase that falls in that first cycle gets one wait state.
 A setup phase in the first cycle after reset is answered without a wait
 state, because its access phase comes one cycle later.
 

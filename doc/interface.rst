@@ -130,7 +130,11 @@ Reset
 
 While ``rst_n`` is low, and until its synchronized release has completed,
 no port accepts a transfer. ``pready`` and ``m_axis_tvalid`` are low, the ADC
-samples are ignored and every DAC output is zero. The reset clears all
+samples are ignored and every DAC output is zero. The release passes through
+a two-flop synchronizer, and ``pready`` rises one cycle after the internal
+reset ends, so it is high from the third rising edge of ``clk`` after
+``rst_n`` rises. An APB access whose setup phase is in the cycle in which
+``rst_n`` rises therefore sees two wait states. The reset clears all
 control state and every register to the reset value given in the register
 map. The RAM contents are not cleared and nothing relies on them, because
 the first accumulated symbol of a frame is written rather than added.
