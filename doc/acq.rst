@@ -191,14 +191,26 @@ that arrives then simply waits in search.
 
 After detection we look at the tracked phase p and its neighbours p − 1 and
 p + 1 once per symbol. The largest of the three becomes the new p (the centre
-wins ties), and its complex correlation c(j) goes to the carrier and marker
-logic. When the picked magnitude is at or below the threshold in two symbols
-in a row before the marker, the frame ends with ``ST_RX_LOST_LOCK``.
+wins ties), so p moves by at most one chip per symbol. When the picked
+magnitude is at or below the threshold in two symbols in a row before the
+marker, the frame ends with ``ST_RX_LOST_LOCK``.
+
+The carrier and marker logic gets two correlations per symbol j: the pick
+itself, and the correlation at p as it stood during symbol j, which is the
+phase picked in symbol j − 1. Every product c(j)·conj(c(j−1)) below takes
+c(j) from the second and c(j−1) from the pick of symbol j − 1, so both
+factors come from one chip phase. This matters with two paths of similar
+strength half a chip apart (a first path 6 dB below an echo 2 ns later, for
+example). They fall into neighbouring chip phases with unrelated carrier
+phases, and the pick can move between them from one symbol to the next. A
+product across the move then turns by up to half a turn, which can hide the
+marker (the frame then ends in lost lock once the preamble stops), raise a
+false one, or throw the carrier loop off.
 
 Carrier estimate and tracking loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-We keep the top 15 bits of each tracked correlation and form
+We keep the top 15 bits of both tracked correlations and form
 c(j)·conj(c(j−1)) with two-stage multipliers. The first K products, each
 shifted right by 4, are summed, and an iterative CORDIC gives the angle a in
 turns scaled by 2^20 in 20 cycles. The step a·2^8/N (an arithmetic shift) is
@@ -214,7 +226,7 @@ negative real part (the marker, or a noise hit) is skipped. The loop leaves
 the slip prediction alone, which follows the first estimate only. In the unit test
 at N = 1,024, ±20 ppm, 1,011 symbols and a noise deviation of 25 per
 component, the loop raised the phase coherence of the accumulated pulse
-from 0.56 to 0.93.
+from 0.56 to about 0.92.
 
 Grid and b0
 ~~~~~~~~~~~
@@ -285,7 +297,8 @@ The marker test is
 
    Re(c(j)·conj(c(j−1))) + ``cfg_marker_frac`` · (\|c(j−1)\|² >> 8) < 0
 
-on the 15-bit values, with \|c(j−1)\|² computed one symbol ahead. After the
+on the 15-bit values, with \|c(j−1)\|² of the pick of symbol j − 1 computed
+one symbol ahead. After the
 marker the grid runs on to the next boundary, and jm is the index of the
 grid symbol that would start there. The last accumulated symbol is jm − 1
 unless Kacc was reached earlier, so Kused = min(jm, Kacc). The accumulator
@@ -394,14 +407,19 @@ from the observed step, and every accumulator word against its own
 saturating sum of the recorded samples. The bound checker
 ``sfu_acq_checker`` asserts bank pairs, no accumulator access while the
 engine owns it, the ownership handshake, single-cycle frame_done with a
-valid status, and the queue fill. These runs passed:
+valid status, the queue fill, and a tracked phase that moves by at most one
+chip per step. These runs passed:
 
 * N = 256, 512 and 1,024 (seeds 1 to 7): clean, marker-ended, ±20 ppm,
   10 ppm, short preamble during the estimate and below the minimum, lost
   lock, receive-path reset, suspend and disable in mid-accumulation, a block
   reset (``rst_n``) in mid-accumulation followed at once by a new frame, one
-  accumulated symbol, a frame arriving while the banks are held, and the
-  marker timeout.
+  accumulated symbol, a frame arriving while the banks are held, the
+  marker timeout, and two-path frames at ±20 ppm and a noise deviation of 14
+  or 21 per component (equal paths 135 degrees apart, and a first path 6 dB
+  below its echo, 2 samples apart, at each of the four sample placements in
+  a chip). The equal-path frames ended with a false marker or in lost lock
+  when the product paired two different chip phases.
 * N = 256 and 1,024 with ``+LONG``: 1,011 accumulated symbols at +20 and
   −20 ppm (slip sums ±10,456 at N = 1,024).
 * N = 256 with ACC_WIDTH = 14 and a pulse amplitude of 480, where the

@@ -151,6 +151,8 @@ module sfu_acq #(
   wire trk_valid;
   wire signed [ACQ_CORR_W-1:0] trk_i;
   wire signed [ACQ_CORR_W-1:0] trk_q;
+  wire signed [ACQ_CORR_W-1:0] trk_held_i;
+  wire signed [ACQ_CORR_W-1:0] trk_held_q;
   wire trk_lost;
 
   sfu_acq_detect #(
@@ -173,6 +175,8 @@ module sfu_acq #(
       .trk_valid(trk_valid),
       .trk_i(trk_i),
       .trk_q(trk_q),
+      .trk_held_i(trk_held_i),
+      .trk_held_q(trk_held_q),
       .trk_lost(trk_lost)
   );
 
@@ -196,6 +200,8 @@ module sfu_acq #(
       .trk_valid(trk_valid),
       .trk_i(trk_i),
       .trk_q(trk_q),
+      .trk_held_i(trk_held_i),
+      .trk_held_q(trk_held_q),
       .marker_hit(marker_hit),
       .cfo_track(ctrl_track),
       .cfo_done(cfo_done),

@@ -1,8 +1,9 @@
 // Carrier estimate and marker test on the tracked correlation.
 // Every tracked symbol we form c(j) * conj(c(j-1)) from the top bits of the
-// correlation. Its real part is held against the marker fraction of
-// |c(j-1)|^2, and the first K products are summed and turned into an angle
-// by an iterative CORDIC, which gives the NCO step per sample.
+// correlation, both taken at the chip phase picked in symbol j-1. Its real
+// part is held against the marker fraction of |c(j-1)|^2, and the first K
+// products are summed and turned into an angle by an iterative CORDIC, which
+// gives the NCO step per sample.
 
 module sfu_acq_cfo #(
     parameter FFT_N = 1024,
@@ -16,6 +17,8 @@ module sfu_acq_cfo #(
     trk_valid,
     trk_i,
     trk_q,
+    trk_held_i,
+    trk_held_q,
     marker_hit,
     cfo_track,
     cfo_done,
@@ -40,6 +43,8 @@ module sfu_acq_cfo #(
   // verilator lint_off UNUSEDSIGNAL
   input wire [ACQ_CORR_W-1:0] trk_i;
   input wire [ACQ_CORR_W-1:0] trk_q;
+  input wire [ACQ_CORR_W-1:0] trk_held_i;
+  input wire [ACQ_CORR_W-1:0] trk_held_q;
   // verilator lint_on UNUSEDSIGNAL
   output reg marker_hit;
   input wire cfo_track;
@@ -81,21 +86,29 @@ module sfu_acq_cfo #(
     end
   endfunction
 
-  // current and previous symbol
+  // current symbol at the held phase, previous and current picks
   reg signed [ACQ_PROD_IN_W-1:0] cur_i;
   reg signed [ACQ_PROD_IN_W-1:0] cur_q;
   reg signed [ACQ_PROD_IN_W-1:0] prev_i;
   reg signed [ACQ_PROD_IN_W-1:0] prev_q;
+  reg signed [ACQ_PROD_IN_W-1:0] pick_i;
+  reg signed [ACQ_PROD_IN_W-1:0] pick_q;
   reg have_prev;
   reg [5:0] prod_pipe;
   reg [3:0] pair_pipe;
 
+  // With two paths of similar strength in neighbouring chip phases, the
+  // picks of two symbols can differ in carrier phase by up to half a turn. So
+  // the current symbol enters the product at the phase of the previous pick,
+  // and its own pick waits to be the previous operand one symbol later.
   always @(posedge clk) begin
     if (trk_valid) begin
-      cur_i  <= trk_i[ACQ_CORR_W-1:PROD_SHIFT];
-      cur_q  <= trk_q[ACQ_CORR_W-1:PROD_SHIFT];
-      prev_i <= cur_i;
-      prev_q <= cur_q;
+      cur_i  <= trk_held_i[ACQ_CORR_W-1:PROD_SHIFT];
+      cur_q  <= trk_held_q[ACQ_CORR_W-1:PROD_SHIFT];
+      prev_i <= pick_i;
+      prev_q <= pick_q;
+      pick_i <= trk_i[ACQ_CORR_W-1:PROD_SHIFT];
+      pick_q <= trk_q[ACQ_CORR_W-1:PROD_SHIFT];
     end
   end
 
@@ -152,8 +165,8 @@ module sfu_acq_cfo #(
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_ipow (
       .clk(clk),
-      .mul_a(cur_i),
-      .mul_b(cur_i),
+      .mul_a(pick_i),
+      .mul_b(pick_i),
       .mul_product(ipow_product)
   );
 
@@ -162,8 +175,8 @@ module sfu_acq_cfo #(
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_qpow (
       .clk(clk),
-      .mul_a(cur_q),
-      .mul_b(cur_q),
+      .mul_a(pick_q),
+      .mul_b(pick_q),
       .mul_product(qpow_product)
   );
 

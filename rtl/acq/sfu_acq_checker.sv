@@ -22,7 +22,9 @@ module sfu_acq_checker #(
     input logic dly_running,
     input logic dly_underrun,
     input logic grid_drop,
-    input logic grid_repeat
+    input logic grid_repeat,
+    input logic det_hit,
+    input logic [$clog2(FFT_N)-3:0] det_phase
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -102,6 +104,18 @@ module sfu_acq_checker #(
   assert property (!(grid_drop && grid_repeat))
   else $error("drop and repeat in one cycle");
 
+  // chip-phase tracking
+  localparam int PHASE_W = $clog2(FFT_N) - 2;
+  logic [PHASE_W-1:0] phase_last;
+  logic [PHASE_W-1:0] phase_step;
+
+  always_ff @(posedge clk) phase_last <= det_phase;
+  assign phase_step = det_phase - phase_last;
+
+  a_track_step :
+  assert property (!det_hit |-> phase_step inside {'0, PHASE_W'(1), '1})
+  else $error("tracked phase moved from %0d to %0d", $sampled(phase_last), $sampled(det_phase));
+
 endmodule
 
 bind sfu_acq sfu_acq_checker #(
@@ -126,5 +140,7 @@ bind sfu_acq sfu_acq_checker #(
     .dly_running(dly_running),
     .dly_underrun(dly_underrun),
     .grid_drop(grid_drop),
-    .grid_repeat(grid_repeat)
+    .grid_repeat(grid_repeat),
+    .det_hit(det_hit),
+    .det_phase(det_phase)
 );

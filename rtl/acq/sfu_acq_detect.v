@@ -3,7 +3,9 @@
 // for the next window, and a window peak that beats factor times the floor
 // at the same chip phase (within one chip) in M windows in a row declares
 // detection. After that we follow the best of three neighbouring phases once
-// per symbol and hand its correlation to the carrier and marker logic.
+// per symbol and hand its correlation to the carrier and marker logic,
+// together with this symbol's correlation at the phase picked one symbol
+// earlier, so that the products there always pair one chip phase.
 
 module sfu_acq_detect #(
     parameter FFT_N = 1024,
@@ -25,6 +27,8 @@ module sfu_acq_detect #(
     trk_valid,
     trk_i,
     trk_q,
+    trk_held_i,
+    trk_held_q,
     trk_lost
 );
 
@@ -50,6 +54,8 @@ module sfu_acq_detect #(
   output reg trk_valid;
   output reg signed [ACQ_CORR_W-1:0] trk_i;
   output reg signed [ACQ_CORR_W-1:0] trk_q;
+  output reg signed [ACQ_CORR_W-1:0] trk_held_i;
+  output reg signed [ACQ_CORR_W-1:0] trk_held_q;
   output reg trk_lost;
 
   localparam [ACQ_PHASE_W-1:0] LAST_PHASE = {ACQ_PHASE_W{1'b1}};
@@ -166,6 +172,8 @@ module sfu_acq_detect #(
       centre_q   <= corr_q;
     end
     if (at_late && early_seen && centre_seen) begin
+      trk_held_i <= centre_i;
+      trk_held_q <= centre_q;
       if (pick_centre) begin
         trk_i <= centre_i;
         trk_q <= centre_q;

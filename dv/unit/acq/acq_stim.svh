@@ -12,6 +12,9 @@ class acq_frame;
   real amplitude;
   real noise;
   real phase0;
+  real echo_delay;
+  real echo_gain;
+  real echo_phase;
 
   function new(int fft_n, int code_in[]);
     n = fft_n;
@@ -22,6 +25,9 @@ class acq_frame;
     amplitude = 100.0;
     noise = 0.0;
     phase0 = 0.3;
+    echo_delay = 0.0;
+    echo_gain = 0.0;
+    echo_phase = 0.0;
   endfunction
 
   // cycles per sample of the carrier offset, with fs/fc = 10082 / 2^16
@@ -49,12 +55,11 @@ class acq_frame;
     return chip_time(longint'(preamble) * chips);
   endfunction
 
-  // clean complex sample at local index s, triangular 1-sample pulse
-  function void sample (longint s, output real re, output real im);
+  // real pulse train at local time s, triangular 1-sample pulse
+  function real envelope(real s);
     real u;
     longint c0;
     real amp;
-    real angle;
     amp = 0.0;
     u   = (s - start) * (1.0 + ppm * 1.0e-6) / 4.0;
     c0  = longint'($floor(u));
@@ -69,9 +74,24 @@ class acq_frame;
         if (gap < 1.0) amp += v * amplitude * (1.0 - gap);
       end
     end
+    return amp;
+  endfunction
+
+  // clean complex sample at local index s, with the echo when it has a gain
+  function void sample (longint s, output real re, output real im);
+    real amp;
+    real angle;
+    real echo;
+    amp   = envelope(real'(s));
     angle = 2.0 * 3.14159265358979 * (carrier * s + phase0);
-    re = amp * $cos(angle);
-    im = amp * $sin(angle);
+    re    = amp * $cos(angle);
+    im    = amp * $sin(angle);
+    if (echo_gain != 0.0) begin
+      echo  = echo_gain * envelope(real'(s) - echo_delay);
+      angle = angle + 2.0 * 3.14159265358979 * echo_phase;
+      re += echo * $cos(angle);
+      im += echo * $sin(angle);
+    end
   endfunction
 endclass
 

@@ -108,6 +108,9 @@ module tb_acq;
   longint nco_pending_cycle[$];
   int last_step;
   real amplitude;
+  real echo_gain;
+  real echo_delay;
+  real echo_phase;
   bit first_step_seen;
   int loop_steps;
   int errors;
@@ -353,6 +356,9 @@ module tb_acq;
     cfg_min_acc = min_acc[SYM_COUNT_W-1:0];
     frame = new(FFT_N, code_chips);
     frame.amplitude = amplitude;
+    frame.echo_gain = echo_gain;
+    frame.echo_delay = echo_delay;
+    frame.echo_phase = echo_phase;
     frame.set_ppm(ppm);
     frame.preamble = preamble;
     frame.marker = marker;
@@ -398,8 +404,9 @@ module tb_acq;
       $display(
           "  b0 sample %0d, marker at %0.2f, placement error %0.2f samples, done %0.1f cycles after the marker",
           b0, frame.marker_time(), error, real'(cycle) - frame.marker_time() / 2.0);
-      // The aligned boundary is the chip start at or before the true start.
-      if (error > 1.0 || error < -4.5) begin
+      // The aligned boundary is the chip start at or before the true start,
+      // or at or before the echo when that is the stronger path.
+      if (error > 1.0 + echo_delay || error < -4.5) begin
         $error("%s: marker placement off by %0.2f samples", name, error);
         errors++;
       end
@@ -426,6 +433,43 @@ module tb_acq;
     repeat (4 * FFT_N) @(posedge clk);
   endtask
 
+  // Two paths half a chip apart at 10 dB SNR land in neighbouring chip
+  // sums, so the tracked phase moves between them from symbol to symbol.
+  // Every frame must still end on its marker.
+  task automatic two_path_frames();
+    real saved_noise;
+    saved_noise = front_end.noise;
+    echo_delay = 2.0;
+
+    // equal paths 135 degrees apart
+    echo_gain = 1.0;
+    echo_phase = 0.375;
+    front_end.noise = 14.0;
+    for (int place = 0; place < 4; place++) begin
+      run_frame($sformatf("two_path_equal_%0d", place), (place % 2 == 0) ? 20.0 : -20.0,
+                chip_offset(place), 90, 1, 64, 0, ST_OK);
+    end
+
+    // first path 6 dB below the echo, as in the accuracy channel
+    echo_gain = 2.0;
+    echo_phase = 0.35;
+    front_end.noise = 21.0;
+    for (int place = 0; place < 4; place++) begin
+      run_frame($sformatf("two_path_echo_%0d", place), (place % 2 == 0) ? 20.0 : -20.0, chip_offset(
+                place), 90, 1, 64, 0, ST_OK);
+    end
+
+    echo_gain = 0.0;
+    echo_delay = 0.0;
+    echo_phase = 0.0;
+    front_end.noise = saved_noise;
+  endtask
+
+  // start offset that puts the first chip at sample place modulo 4
+  function automatic int chip_offset(int place);
+    return (place - 2 * int'(cycle % 2)) & 3;
+  endfunction
+
   initial begin
     bit long_run;
     int seed;
@@ -434,6 +478,9 @@ module tb_acq;
     front_end = new(seed);
     if (!$value$plusargs("NOISE=%f", front_end.noise)) front_end.noise = 1.5;
     if (!$value$plusargs("AMP=%f", amplitude)) amplitude = 100.0;
+    echo_gain  = 0.0;
+    echo_delay = 0.0;
+    echo_phase = 0.0;
     record_i   = new[MAX_CYCLES * 2];
     record_q   = new[MAX_CYCLES * 2];
     code_chips = new[FFT_N / 4];
@@ -534,6 +581,7 @@ module tb_acq;
       end
       run_frame("after_block_reset", -10.0, 2, 50, 1, 0, 0, ST_OK);
       run_frame("timeout", 0.0, 0, 1100, 0, 16, 0, ST_RX_MARKER_TIMEOUT);
+      two_path_frames();
     end
 
     if (errors == 0) $display("PASS tb_acq FFT_N=%0d", FFT_N);
