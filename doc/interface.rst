@@ -179,8 +179,11 @@ response, the first-path detector finds the leading edge, and the timestamp
 unit pushes an RX result.
 
 A frame must carry more preamble symbols than it accumulates, because
-acquisition spends a fixed number of symbols before the first accumulated
-one. That overhead is given with the acquisition constants below.
+acquisition spends M + K + 2 preamble symbols (13 with the default M = 3
+and K = 8) on detection, the carrier estimate and the NCO update before the
+first accumulated symbol. A preamble of P symbols therefore gives at most
+P − (M + K + 2) accumulated symbols, and a larger Kacc ends on the marker.
+The guard G is at most N/4 samples; a larger setting is taken as N/4.
 
 Every frame that passes detection produces exactly one RX result. Its tag
 is the RX tag counter, which then increments. Status values:
@@ -378,7 +381,7 @@ A pop in the same cycle frees its slot for that cycle's results.
 Registers
 ---------
 
-All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read and write, RO read only, WO write only (reads return 0) and W1C write 1 to clear. A value that spans several registers takes effect on the write of its last word. Reset values are in parentheses.
+All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read and write, RO read only, WO write only (reads return 0) and W1C write 1 to clear. A value that spans several registers takes effect on the write of its last word. Reset values are in parentheses. The detection symbols M, the carrier-estimate symbols K, the minimum accumulated count, the guard and the search-back window take their reset value when written as zero, and Kacc = 0 means 1,024.
 
 .. list-table::
    :header-rows: 1
