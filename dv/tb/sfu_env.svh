@@ -255,8 +255,11 @@ class sfu_env;
     tlm.pres_time = wrap40(tp);
   endtask
 
+  // CIR capture stays on for every write while keep_capture is set
+  bit keep_capture;
+
   task set_rx_enable(bit enable, bit capture = 0);
-    write_reg(REG_CTRL, {30'h0, capture, enable});
+    write_reg(REG_CTRL, {30'h0, capture | keep_capture, enable});
   endtask
 
   // TX request; returns the access cycle of the TX_REQ write

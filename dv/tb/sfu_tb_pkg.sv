@@ -34,5 +34,7 @@ package sfu_tb_pkg;
   `include "sfu_tests_basic.svh"
   `include "sfu_tests_exchange.svh"
   `include "sfu_tests_rx.svh"
+  `include "sfu_tests_reset.svh"
+  `include "sfu_tests_targets.svh"
   `include "sfu_test_select.svh"
 endpackage

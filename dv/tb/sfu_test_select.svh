@@ -11,6 +11,17 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
   sfu_test_ranging_burst ranging_burst;
   sfu_test_cir_readout cir_readout;
   sfu_test_accuracy accuracy;
+  sfu_test_soft_resets soft_resets;
+  sfu_test_async_reset async_reset;
+  sfu_test_code_guard code_guard;
+  sfu_test_fifo_corners fifo_corners;
+  sfu_test_rx_latency rx_latency;
+  sfu_test_predict_latency predict_latency;
+  sfu_test_tx_exact tx_exact;
+  sfu_test_first_path_weak first_path_weak;
+  sfu_test_sweep sweep;
+  sfu_test_wrap_exchange wrap_exchange;
+  sfu_test_interleaved interleaved;
   case (name)
     "reg_access": begin
       reg_access = new(env);
@@ -51,6 +62,50 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
     "accuracy": begin
       accuracy = new(env);
       return accuracy;
+    end
+    "rx_latency": begin
+      rx_latency = new(env);
+      return rx_latency;
+    end
+    "predict_latency": begin
+      predict_latency = new(env);
+      return predict_latency;
+    end
+    "tx_exact": begin
+      tx_exact = new(env);
+      return tx_exact;
+    end
+    "first_path_weak": begin
+      first_path_weak = new(env);
+      return first_path_weak;
+    end
+    "sweep": begin
+      sweep = new(env);
+      return sweep;
+    end
+    "wrap_exchange": begin
+      wrap_exchange = new(env);
+      return wrap_exchange;
+    end
+    "interleaved": begin
+      interleaved = new(env);
+      return interleaved;
+    end
+    "soft_resets": begin
+      soft_resets = new(env);
+      return soft_resets;
+    end
+    "async_reset": begin
+      async_reset = new(env);
+      return async_reset;
+    end
+    "code_guard": begin
+      code_guard = new(env);
+      return code_guard;
+    end
+    "fifo_corners": begin
+      fifo_corners = new(env);
+      return fifo_corners;
     end
     default: return null;
   endcase
