@@ -213,6 +213,14 @@ is the RX tag counter, which then increments. Status values:
      - 5
      - No CIR sample of the search-back window exceeds the detector threshold.
 
+The detector's threshold is the larger of the noise factor times the mean
+CIR magnitude of the last quarter of the CIR and the peak fraction times
+the peak magnitude. Its search-back window holds the W samples before the
+peak and the peak itself, counted circularly, so a window close to N
+reaches back round to the peak's trailing edge. A threshold below about a
+tenth of the peak lets the correlation sidelobes of the code through, which
+then read as an early first path.
+
 The RX timestamp is
 
    T_rx = T(b0) + jm × N × 64 + S̄64 + p − RX antenna delay (mod 2^40)
@@ -240,7 +248,9 @@ A TX request (``TX_REQ``) names the launch time T of the first preamble
 chip at the DAC port, the preamble length P in symbols and a tag. The
 request is refused with a TX result of status ``TX_BUSY`` while another is
 pending or in flight, and with ``TX_LATE`` when T minus the system time of
-the request's cycle, read as signed, is below the minimum lead. A refused
+the request's cycle, read as signed, is below the minimum lead of 1,024
+units (8 cycles). A T more than 2^39 units ahead reads as negative and is
+therefore late. A refused
 request sends nothing.
 
 An accepted request presents chip k, for k from 0 to (P + 1) × N/4 − 1, in
@@ -608,8 +618,11 @@ When ``CIR_CAPTURE`` is set, every RX result whose CIR is in the engine
 memory (status ``OK`` or ``RX_NO_PATH``) starts a packet on the
 AXI4-Stream port. The first beat is a header, marked by ``tuser[0]``, with
 the RX tag in ``tdata[7:0]``, the RX status in ``tdata[11:8]``, the CIR scale
-exponent in ``tdata[20:16]``, the engine saturation flag in ``tdata[24]`` and
-N in ``tdata[47:32]``. N/2 data beats follow. Beat m carries CIR sample 2m
+exponent E in ``tdata[20:16]``, the engine saturation flag in ``tdata[24]`` and
+N in ``tdata[47:32]``. E is a 5-bit two's complement number, and a 16-bit
+stream sample times 2^(E + 8) is the circular correlation of the
+accumulator words with the zero-stuffed code. Saturation of the accumulator
+itself is not reported. N/2 data beats follow. Beat m carries CIR sample 2m
 in ``tdata[31:0]`` and sample 2m + 1 in ``tdata[63:32]``, each as
 {Q[15:0], I[15:0]}, the 24-bit CIR component rounded to its top 16 bits and
 saturated. ``tlast`` marks the last beat. ``tready`` may stall the stream
