@@ -134,6 +134,67 @@ Tests
        The ten ``accuracy`` runs of 100 exchanges each make up the
        1,000-exchange target, and when every run is within 5 cm the pooled
        RMS error is too.
+   * - ``soft_resets``
+     - Each soft reset alone with an APB access right after it, then in
+       mid-traffic: the receive-path reset during accumulation, in the
+       engine and in the detector (``RX_ABORTED``, with configuration, code,
+       time, a pending TX and the FIFO unchanged, and the next frame
+       received), a TX abort pending and in flight (DAC idle, the next
+       launch exact), a tracker clear in a burst (the controller
+       reinitializes and reports ``TRK_NO_STATE`` until then, the others
+       stay exact), and a FIFO flush with results waiting, with an overflow
+       and with a result pushed in the flush cycle. A ranging command on the
+       oldest tags shows the timestamp buffers kept through every reset.
+   * - ``async_reset``
+     - ``rst_n`` during a TX frame, during acquisition, during a ranging
+       burst and during a CIR packet stalled by ``tready``: no DAC pulse,
+       stream beat or ``pready`` in reset, the wait states of an access in
+       the release cycle, every register at its reset value afterwards, and
+       a full exchange.
+   * - ``code_guard``
+     - A ``CODE`` write and a ``CODE_COMMIT`` in each guard state (receiver
+       enabled, frame in acquisition, in the engine, in the detector, in a
+       stalled CIR packet, spectrum being computed, TX pending, TX in
+       flight) get ``pslverr`` and leave the code unchanged, and the next
+       frame and TX use the old code. Both succeed once the guard clears.
+   * - ``fifo_corners``
+     - RX, TX and tracker results pushed in one cycle, kept in that order,
+       and with one free slot the RX result kept. A pop and a push in one
+       cycle on a full FIFO, overflow with its sticky flag and interrupt,
+       and every ``IRQ_STATUS`` bit set, masked and cleared as seen on
+       ``irq``, with a set and a clear in the same cycle.
+   * - ``rx_latency``
+     - Frames whose accumulation ends on the marker, at 0, ±20 and 7 ppm:
+       the RX result's interrupt is within 3,000 cycles of the end of the
+       last preamble symbol at the ADC port, at N = 256, 512 and 1,024.
+   * - ``predict_latency``
+     - A burst of eight commands, two for one controller, with the
+       presentation time changed before each and prediction requests
+       between them, measured at the ports from the completion of each
+       ``RNG_HI`` write to the RANGE result in the FIFO (200 cycles), and a
+       burst of ``RNG_HI`` writes alone (``+HI_GAP`` sets their spacing).
+   * - ``tx_exact``
+     - All 128 lane and fine-delay combinations at N = 1,024 with random
+       leads, launches across a wrap of the system time, and late requests
+       (one cycle in the past, across the wrap, 2^39 ahead) with no pulse
+       and a working next request.
+   * - ``first_path_weak``
+     - A line-of-sight path 6 to 12 dB below an echo 2 to 5 ns later,
+       found by the search-back with the noise term setting the threshold,
+       a control in which a high peak fraction takes the echo, and
+       ``RX_NO_PATH``.
+   * - ``sweep``
+     - Exchanges on the first and last controller at controller counts 1,
+       2, 3, 5 and 8, accumulator widths 16, 18 and 20 (two of them
+       saturating) and N = 512.
+   * - ``wrap_exchange``
+     - The wrap of the system time between the poll request and its
+       launch, inside the poll, before the reply, inside the reply's
+       accumulation and between the reply and the final, and the remote
+       clock wrapping, each RANGE exact.
+   * - ``interleaved``
+     - Polls, replies and finals of two controllers interleaved on
+       back-to-back frames, with opposite and with equal clock offsets.
 
 Interface checks
 ----------------
