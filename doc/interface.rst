@@ -295,7 +295,7 @@ s40(x) the 40-bit value x read as signed:
    ``RNG_DENOM`` (11).
 #. Num = Ra × Rb − Da × Db + 2D × N × 32 × (Ra + Da − Rb − Db), an exact
    signed integer.
-#. tof = sign(Num) × floor(|Num| × 256 / Den), saturated to 24-bit signed.
+#. tof = sign(Num) × floor(abs(Num) × 256 / Den), saturated to 24-bit signed.
    The flight time is in units with 8 fraction bits (Q16.8).
 
 Tracking and prediction
