@@ -253,16 +253,23 @@ search holds m[8] before it meets any candidate. It replays the held m[8]
 in the free cycle after point 7, which keeps the search in grid order and
 the latency at 82 cycles.
 
-Every multiply is split over two stages as two partial products against
-the halves of one operand, summed a stage later. No add is wider than
-32 bits. The core has six 16 × 16 multipliers for the taps and one squarer.
-The divider is a restoring divider with one quotient bit per cycle.
+The table is read with the next point, a cycle ahead of the lanes, so that
+the three taps and the six sample components of a half are chosen in front
+of a register and no mux sits before the multipliers. The imaginary
+multipliers take their own copy of the taps, which halves the load on each
+tap register. The latency is the same as with the select behind the table.
+
+Every multiply is split over two stages as four partial products against
+4-bit parts of one operand (the top part signed), summed a stage later.
+Halves of 8 bits missed the clock behind the operand fan-out. No add is
+wider than 32 bits. The core has six 16 × 16 multipliers for the taps and
+one squarer. The divider is a restoring divider with one quotient bit per
+cycle.
 
 Synthesis of the core alone at the ASAP7 slow corner met the 2 ns clock by
 the synthesis tool's layout estimate, with about 9,500 cells of which 1,527
 are flops. Holding m[8] added 26 flops. An earlier build of the core was
-estimated at some 750 ps of slack when tuned for speed. The slowest path
-runs from the half select through the multiplier's first stage. Folding the
+estimated at some 750 ps of slack when tuned for speed. Folding the
 FIR saved about a quarter of the area against one point per cycle (12,500
 cells), at the cost of 33 cycles. Place and route were not run on the core
 alone.

@@ -31,6 +31,8 @@ module sfu_fpd_interp_core #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam DIV_STEP_W = 2;
+  localparam HALF_ROW_W = INTERP_SLOTS * INTERP_COEF_W;
+  localparam HALF_WINDOW_W = 2 * INTERP_SLOTS * INTERP_NORM_W;
 
   input wire clk;
   input wire rst_n;
@@ -69,7 +71,10 @@ module sfu_fpd_interp_core #(
   reg [INTERP_IN_W-1:0] interp_span_s2;
   reg [INTERP_SHIFT_W-1:0] interp_shift_s3;
   reg [INTERP_PARTS*INTERP_NORM_W-1:0] interp_norm_s4;
-  wire [INTERP_TAPS*INTERP_COEF_W-1:0] interp_row_s5;
+  wire [INTERP_TAPS*INTERP_COEF_W-1:0] interp_row_s4;
+  reg [HALF_ROW_W-1:0] interp_coef_s5;
+  reg [HALF_ROW_W-1:0] interp_coef_copy_s5;
+  reg [HALF_WINDOW_W-1:0] interp_lane_s5;
   // The terms keep product bits 31:14 and the squares never reach bit 31.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*INTERP_SLOTS*INTERP_PRODUCT_W-1:0] interp_product_s7;
@@ -192,6 +197,22 @@ module sfu_fpd_interp_core #(
   // Half 0 of a point runs taps 0 to 2 and half 1 taps 3 to 5 through the
   // same multipliers. The edge point goes first, so that the search knows
   // its power before any candidate, and the sweep then skips it.
+  reg [INTERP_POINT_W-1:0] interp_point_next;
+  always @(*) begin
+    interp_point_next = interp_point;
+    if (interp_valid_s3) begin
+      interp_point_next = INTERP_EDGE_POINT[INTERP_POINT_W-1:0];
+    end else if (interp_sweep && interp_half) begin
+      if (interp_point == INTERP_EDGE_POINT[INTERP_POINT_W-1:0]) begin
+        interp_point_next = {INTERP_POINT_W{1'b0}};
+      end else if (interp_point == INTERP_EDGE_POINT[INTERP_POINT_W-1:0] - 1'b1) begin
+        interp_point_next = INTERP_EDGE_POINT[INTERP_POINT_W-1:0] + 1'b1;
+      end else begin
+        interp_point_next = interp_point + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interp_sweep <= 1'b0;
@@ -200,23 +221,14 @@ module sfu_fpd_interp_core #(
       interp_lane_valid <= {INTERP_LANE_LAT{1'b0}};
       interp_lane_half <= {INTERP_LANE_LAT{1'b0}};
     end else begin
+      interp_point <= interp_point_next;
       if (interp_valid_s3) begin
         interp_sweep <= 1'b1;
-        interp_point <= INTERP_EDGE_POINT[INTERP_POINT_W-1:0];
         interp_half  <= 1'b0;
       end else if (interp_sweep) begin
         interp_half <= ~interp_half;
-        if (interp_half) begin
-          if (interp_point == INTERP_EDGE_POINT[INTERP_POINT_W-1:0]) begin
-            interp_point <= {INTERP_POINT_W{1'b0}};
-          end else if (interp_point == INTERP_EDGE_POINT[INTERP_POINT_W-1:0] - 1'b1) begin
-            interp_point <= INTERP_EDGE_POINT[INTERP_POINT_W-1:0] + 1'b1;
-          end else begin
-            interp_point <= interp_point + 1'b1;
-          end
-          if (interp_point == INTERP_POINTS[INTERP_POINT_W-1:0] - 1'b1) begin
-            interp_sweep <= 1'b0;
-          end
+        if (interp_half && (interp_point == INTERP_POINTS[INTERP_POINT_W-1:0] - 1'b1)) begin
+          interp_sweep <= 1'b0;
         end
       end
       interp_lane_valid <= {interp_lane_valid[INTERP_LANE_LAT-2:0], interp_sweep};
@@ -224,30 +236,45 @@ module sfu_fpd_interp_core #(
     end
   end
 
+  // The table is read with the next point, a cycle ahead of the lanes, so
+  // that both the taps and the samples can take their half in front of a
+  // register. No mux then sits in front of the multipliers.
   sfu_fpd_interp_coef u_coef (
       .clk(clk),
-      .interp_coef_point(interp_point),
-      .interp_coef_row(interp_row_s5)
+      .interp_coef_point(interp_point_next),
+      .interp_coef_row(interp_row_s4)
   );
 
+  // half of the taps and samples
+  always @(posedge clk) begin
+    interp_coef_s5 <= interp_half ? interp_row_s4[HALF_ROW_W+:HALF_ROW_W] :
+        interp_row_s4[0+:HALF_ROW_W];
+    interp_lane_s5 <= interp_half ? interp_norm_s4[HALF_WINDOW_W+:HALF_WINDOW_W] :
+        interp_norm_s4[0+:HALF_WINDOW_W];
+  end
+
+  // The imaginary multipliers take their own copy of the taps, which halves
+  // the load on each tap register. The attribute keeps synthesis from
+  // merging the two equal registers again.
+  (* keep *)
+  always @(posedge clk) begin
+    interp_coef_copy_s5 <= interp_half ? interp_row_s4[HALF_ROW_W+:HALF_ROW_W] :
+        interp_row_s4[0+:HALF_ROW_W];
+  end
+
   // tap products
-  wire interp_half_s5 = interp_lane_half[0];
   genvar slot;
   generate
     for (slot = 0; slot < INTERP_SLOTS; slot = slot + 1) begin : g_slot
       wire [INTERP_COEF_W-1:0] interp_coef;
+      wire [INTERP_COEF_W-1:0] interp_coef_copy;
       wire [INTERP_NORM_W-1:0] interp_sample_re;
       wire [INTERP_NORM_W-1:0] interp_sample_im;
 
-      assign interp_coef = interp_half_s5 ?
-          interp_row_s5[(INTERP_SLOTS+slot)*INTERP_COEF_W+:INTERP_COEF_W] :
-          interp_row_s5[slot*INTERP_COEF_W+:INTERP_COEF_W];
-      assign interp_sample_re = interp_half_s5 ?
-          interp_norm_s4[(2*(INTERP_SLOTS+slot))*INTERP_NORM_W+:INTERP_NORM_W] :
-          interp_norm_s4[(2*slot)*INTERP_NORM_W+:INTERP_NORM_W];
-      assign interp_sample_im = interp_half_s5 ?
-          interp_norm_s4[(2*(INTERP_SLOTS+slot)+1)*INTERP_NORM_W+:INTERP_NORM_W] :
-          interp_norm_s4[(2*slot+1)*INTERP_NORM_W+:INTERP_NORM_W];
+      assign interp_coef = interp_coef_s5[slot*INTERP_COEF_W+:INTERP_COEF_W];
+      assign interp_coef_copy = interp_coef_copy_s5[slot*INTERP_COEF_W+:INTERP_COEF_W];
+      assign interp_sample_re = interp_lane_s5[(2*slot)*INTERP_NORM_W+:INTERP_NORM_W];
+      assign interp_sample_im = interp_lane_s5[(2*slot+1)*INTERP_NORM_W+:INTERP_NORM_W];
 
       sfu_fpd_interp_mul #(
           .A_W(INTERP_NORM_W),
@@ -265,7 +292,7 @@ module sfu_fpd_interp_core #(
       ) u_mul_im (
           .clk(clk),
           .interp_mul_a(interp_sample_im),
-          .interp_mul_b(interp_coef),
+          .interp_mul_b(interp_coef_copy),
           .interp_mul_product_s2(interp_product_s7[(2*slot+1)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
       );
     end

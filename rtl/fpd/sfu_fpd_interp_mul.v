@@ -10,8 +10,13 @@ module sfu_fpd_interp_mul #(
     interp_mul_product_s2
 );
 
-  localparam LOW_W = B_W / 2;
-  localparam HIGH_W = B_W - LOW_W;
+  // The second operand is cut into four parts, the top one signed. Two
+  // halves of 8 bits missed the clock behind the operand fan-out.
+  localparam PARTS = 4;
+  localparam PART_W = B_W / PARTS;
+  localparam TOP_W = B_W - (PARTS - 1) * PART_W;
+  localparam LOW_PRODUCT_W = A_W + PART_W + 1;
+  localparam TOP_PRODUCT_W = A_W + TOP_W;
   localparam PRODUCT_W = A_W + B_W;
 
   input wire clk;
@@ -19,31 +24,45 @@ module sfu_fpd_interp_mul #(
   input wire [B_W-1:0] interp_mul_b;
   output reg [PRODUCT_W-1:0] interp_mul_product_s2;
 
-  wire signed [LOW_W:0] interp_mul_low;
-  wire signed [HIGH_W-1:0] interp_mul_high;
-  reg signed [A_W+LOW_W:0] interp_mul_low_s1;
-  reg signed [A_W+HIGH_W-1:0] interp_mul_high_s1;
-  wire signed [PRODUCT_W-1:0] interp_mul_low_wide;
-  wire signed [PRODUCT_W-1:0] interp_mul_high_wide;
+  wire [PARTS*PRODUCT_W-1:0] interp_mul_terms;
 
-  // low half taken as unsigned
-  assign interp_mul_low  = {1'b0, interp_mul_b[LOW_W-1:0]};
-  assign interp_mul_high = interp_mul_b[B_W-1:LOW_W];
+  // partial products, the low parts taken as unsigned
+  genvar part;
+  generate
+    for (part = 0; part < PARTS - 1; part = part + 1) begin : g_part
+      wire signed [PART_W:0] interp_mul_slice;
+      reg signed [LOW_PRODUCT_W-1:0] interp_mul_part_s1;
 
-  // partial products
+      assign interp_mul_slice = {1'b0, interp_mul_b[part*PART_W+:PART_W]};
+
+      always @(posedge clk) begin
+        interp_mul_part_s1 <= $signed(interp_mul_a) * interp_mul_slice;
+      end
+
+      assign interp_mul_terms[part*PRODUCT_W+:PRODUCT_W] = {
+        {(PRODUCT_W - LOW_PRODUCT_W) {interp_mul_part_s1[LOW_PRODUCT_W-1]}}, interp_mul_part_s1
+      } << (part * PART_W);
+    end
+  endgenerate
+
+  wire signed [TOP_W-1:0] interp_mul_top;
+  reg signed [TOP_PRODUCT_W-1:0] interp_mul_top_s1;
+
+  assign interp_mul_top = interp_mul_b[B_W-1-:TOP_W];
+
   always @(posedge clk) begin
-    interp_mul_low_s1  <= $signed(interp_mul_a) * interp_mul_low;
-    interp_mul_high_s1 <= $signed(interp_mul_a) * interp_mul_high;
+    interp_mul_top_s1 <= $signed(interp_mul_a) * interp_mul_top;
   end
 
-  // recombine
-  assign interp_mul_low_wide = {
-    {(PRODUCT_W - A_W - LOW_W - 1) {interp_mul_low_s1[A_W+LOW_W]}}, interp_mul_low_s1
+  assign interp_mul_terms[(PARTS-1)*PRODUCT_W+:PRODUCT_W] = {
+    interp_mul_top_s1, {((PARTS - 1) * PART_W) {1'b0}}
   };
-  assign interp_mul_high_wide = {{LOW_W{interp_mul_high_s1[A_W+HIGH_W-1]}}, interp_mul_high_s1};
 
+  // recombine
   always @(posedge clk) begin
-    interp_mul_product_s2 <= (interp_mul_high_wide <<< LOW_W) + interp_mul_low_wide;
+    interp_mul_product_s2 <= interp_mul_terms[0+:PRODUCT_W] +
+        interp_mul_terms[PRODUCT_W+:PRODUCT_W] + interp_mul_terms[2*PRODUCT_W+:PRODUCT_W] +
+        interp_mul_terms[3*PRODUCT_W+:PRODUCT_W];
   end
 
 endmodule
