@@ -57,12 +57,20 @@ Arithmetic
 ----------
 
 Every multiply goes through ``sfu_rng_mac``. It cuts both operands into
-12-bit digits, with a signed top digit of up to 13 bits, registers all digit
-products, reduces them and any addend rows to two rows in a carry-save tree
+digits of ``DIGIT_W`` bits (12 by default), with a signed top digit one bit
+wider, registers all digit products, reduces them and any addend rows to two rows in a carry-save tree
 and adds those in ``sfu_rng_add``. The adder takes two cycles for any width:
 the first adds each 24-bit chunk for both carry-ins and the second selects.
 So a multiply-add of any size has a latency of four cycles, and no carry
 chain is longer than 24 bits.
+
+The products Ra·Rb and Da·Db take their operands straight from the interval
+adders' output registers, and a 13-bit digit product behind that fan-out
+missed the clock. These two products therefore take 8-bit digits
+(``RNG_PRODUCT_DIGIT_W``), four per 33-bit operand. The interval adders also
+keep two more copies of their sum (``RNG_INTERVAL_COPIES`` = 3 in all), and
+each copy serves two of the other operand's digits, so no register drives
+more than half of a product.
 
 The factor N × 32 is a power of two and is placed as low zero bits of the
 drift operand, so the third product is 2D (16 bits, signed) times the

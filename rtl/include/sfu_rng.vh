@@ -6,6 +6,8 @@ localparam RNG_SUM_W = INTERVAL_W + 2;
 localparam RNG_SPREAD_W = INTERVAL_W + 3;
 localparam RNG_LOG2N = (FFT_N >= 4096) ? 12 : (FFT_N >= 2048) ? 11 : (FFT_N >= 1024) ? 10 :
     (FFT_N >= 512) ? 9 : (FFT_N >= 256) ? 8 : (FFT_N >= 128) ? 7 : (FFT_N >= 64) ? 6 : 5;
+localparam RNG_PRODUCT_DIGIT_W = 8;
+localparam RNG_INTERVAL_COPIES = 3;
 localparam RNG_DRIFT_SHIFT = RNG_LOG2N + 5;
 localparam RNG_DRIFT_W = DRIFT2_W + RNG_DRIFT_SHIFT;
 localparam RNG_NUM_W = RNG_DRIFT_W + 37;

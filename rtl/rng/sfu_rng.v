@@ -122,6 +122,13 @@ module sfu_rng #(
   wire [TIME_W-1:0] rng_da_s5;
   wire [TIME_W-1:0] rng_rb_s5;
   wire [TIME_W-1:0] rng_db_s5;
+  // the copies feed the products, which read only the low interval bits
+  // verilator lint_off UNUSEDSIGNAL
+  wire [(RNG_INTERVAL_COPIES-1)*TIME_W-1:0] rng_ra_copy_s5;
+  wire [(RNG_INTERVAL_COPIES-1)*TIME_W-1:0] rng_da_copy_s5;
+  wire [(RNG_INTERVAL_COPIES-1)*TIME_W-1:0] rng_rb_copy_s5;
+  wire [(RNG_INTERVAL_COPIES-1)*TIME_W-1:0] rng_db_copy_s5;
+  // verilator lint_on UNUSEDSIGNAL
   reg [DRIFT2_W-1:0] rng_drift2_s4;
   reg [DRIFT2_W-1:0] rng_drift2_s5;
   reg [DRIFT2_W-1:0] rng_drift2_s6;
@@ -240,43 +247,47 @@ module sfu_rng #(
 
   // intervals
   sfu_rng_add #(
-      .WIDTH(TIME_W)
+      .WIDTH (TIME_W),
+      .COPIES(RNG_INTERVAL_COPIES)
   ) u_ra (
       .clk(clk),
       .add_a(rng_rx2_s3),
       .add_b(~rng_tx1_s3),
       .add_carry_in(1'b1),
-      .add_sum(rng_ra_s5)
+      .add_sum({rng_ra_copy_s5, rng_ra_s5})
   );
 
   sfu_rng_add #(
-      .WIDTH(TIME_W)
+      .WIDTH (TIME_W),
+      .COPIES(RNG_INTERVAL_COPIES)
   ) u_da (
       .clk(clk),
       .add_a(rng_tx3_s3),
       .add_b(~rng_rx2_s3),
       .add_carry_in(1'b1),
-      .add_sum(rng_da_s5)
+      .add_sum({rng_da_copy_s5, rng_da_s5})
   );
 
   sfu_rng_add #(
-      .WIDTH(TIME_W)
+      .WIDTH (TIME_W),
+      .COPIES(RNG_INTERVAL_COPIES)
   ) u_rb (
       .clk(clk),
       .add_a(rng_rx3_s3),
       .add_b(~rng_tx2_s3),
       .add_carry_in(1'b1),
-      .add_sum(rng_rb_s5)
+      .add_sum({rng_rb_copy_s5, rng_rb_s5})
   );
 
   sfu_rng_add #(
-      .WIDTH(TIME_W)
+      .WIDTH (TIME_W),
+      .COPIES(RNG_INTERVAL_COPIES)
   ) u_db (
       .clk(clk),
       .add_a(rng_tx2_s3),
       .add_b(~rng_rx1_s3),
       .add_carry_in(1'b1),
-      .add_sum(rng_db_s5)
+      .add_sum({rng_db_copy_s5, rng_db_s5})
   );
 
   // An interval is valid only when its upper bits are all zero, which
@@ -340,16 +351,21 @@ module sfu_rng #(
       .add_sum(rng_den_s9)
   );
 
-  // interval products
+  // The intervals come straight from the adder registers, whose fan-out
+  // into 13-bit digit products missed the clock. These products take 8-bit
+  // digits, four per operand, and two copies of each interval, each copy
+  // serving two digits of the other operand.
   sfu_rng_mac #(
       .A_W(INTERVAL_W + 1),
       .B_W(INTERVAL_W + 1),
       .ADDENDS(1),
-      .WIDTH(RNG_NUM_W)
+      .WIDTH(RNG_NUM_W),
+      .DIGIT_W(RNG_PRODUCT_DIGIT_W),
+      .COPIES(RNG_INTERVAL_COPIES - 1)
   ) u_product_ab (
       .clk(clk),
-      .mac_a({1'b0, rng_ra_s5[INTERVAL_W-1:0]}),
-      .mac_b({1'b0, rng_rb_s5[INTERVAL_W-1:0]}),
+      .mac_a({1'b0, rng_ra_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_ra_copy_s5[0+:INTERVAL_W]}),
+      .mac_b({1'b0, rng_rb_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_rb_copy_s5[0+:INTERVAL_W]}),
       .mac_addends({RNG_NUM_W{1'b0}}),
       .mac_carry_in(1'b0),
       .mac_result(rng_ab_s9)
@@ -359,11 +375,13 @@ module sfu_rng #(
       .A_W(INTERVAL_W + 1),
       .B_W(INTERVAL_W + 1),
       .ADDENDS(1),
-      .WIDTH(RNG_NUM_W)
+      .WIDTH(RNG_NUM_W),
+      .DIGIT_W(RNG_PRODUCT_DIGIT_W),
+      .COPIES(RNG_INTERVAL_COPIES - 1)
   ) u_product_cd (
       .clk(clk),
-      .mac_a({1'b0, rng_da_s5[INTERVAL_W-1:0]}),
-      .mac_b({1'b0, rng_db_s5[INTERVAL_W-1:0]}),
+      .mac_a({1'b0, rng_da_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_da_copy_s5[0+:INTERVAL_W]}),
+      .mac_b({1'b0, rng_db_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_db_copy_s5[0+:INTERVAL_W]}),
       .mac_addends({RNG_NUM_W{1'b0}}),
       .mac_carry_in(1'b0),
       .mac_result(rng_cd_s9)

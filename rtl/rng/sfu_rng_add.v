@@ -3,13 +3,14 @@
 // the chunk results in order, so no carry chain is longer than one chunk.
 
 module sfu_rng_add #(
-    parameter WIDTH = 40
+    parameter WIDTH  = 40,
+    parameter COPIES = 1
 ) (
     input wire clk,
     input wire [WIDTH-1:0] add_a,
     input wire [WIDTH-1:0] add_b,
     input wire add_carry_in,
-    output wire [WIDTH-1:0] add_sum
+    output wire [COPIES*WIDTH-1:0] add_sum
 );
 
   localparam CHUNK_W = 24;
@@ -17,14 +18,15 @@ module sfu_rng_add #(
 
   // The carry out of the top chunk is dropped, the sum is modulo 2^WIDTH.
   // verilator lint_off UNUSEDSIGNAL
-  wire [ CHUNKS:0] chunk_carry;
+  wire [CHUNKS:0] chunk_carry;
   // verilator lint_on UNUSEDSIGNAL
-  reg  [WIDTH-1:0] add_sum_s2;
+  reg [COPIES*WIDTH-1:0] add_sum_s2;
 
   assign chunk_carry[0] = 1'b0;
   assign add_sum = add_sum_s2;
 
   genvar k;
+  genvar c;
   generate
     for (k = 0; k < CHUNKS; k = k + 1) begin : g_chunk
       localparam LSB = k * CHUNK_W;
@@ -50,6 +52,15 @@ module sfu_rng_add #(
 
       always @(posedge clk) begin
         add_sum_s2[LSB+:CW] <= sum_pick[CW-1:0];
+      end
+
+      // Further copies of the sum split a wide fan-out. The attribute keeps
+      // synthesis from merging them with the sum.
+      for (c = 1; c < COPIES; c = c + 1) begin : g_copy
+        (* keep *)
+        always @(posedge clk) begin
+          add_sum_s2[c*WIDTH+LSB+:CW] <= sum_pick[CW-1:0];
+        end
       end
     end
   endgenerate

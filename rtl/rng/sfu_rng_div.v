@@ -25,7 +25,8 @@ module sfu_rng_div #(
   localparam HIGH_W = REM_W - LOW_W;
   localparam HEAD_W = NUM_W - QUOT_W;
   localparam STEP_W = 7;
-  localparam [STEP_W-1:0] LAST_STEP = QUOT_W;
+  localparam integer LAST_STEP_VALUE = QUOT_W;
+  localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_VALUE[STEP_W-1:0];
 
   reg div_running;
   reg div_phase;

@@ -1,26 +1,28 @@
 // Pipelined signed multiply-add, result = a * b + addends + carry_in mod 2^WIDTH
-// We cut both operands into 12-bit digits (the top digit signed, up to 13
-// bits), register every digit product, reduce the products and the addend
-// rows to two rows with a carry-save tree and finish with the two-stage
-// carry-select adder. The latency is MAC_LATENCY = 4 cycles for any width.
+// We cut both operands into DIGIT_W-bit digits (the top digit signed, up to
+// one bit wider), register every digit product, reduce the products and the
+// addend rows to two rows with a carry-save tree and finish with the
+// two-stage carry-select adder. The latency is MAC_LATENCY = 4 cycles for any width.
 
 module sfu_rng_mac #(
     parameter A_W = 32,
     parameter B_W = 32,
     parameter ADDENDS = 1,
-    parameter WIDTH = 64
+    parameter WIDTH = 64,
+    parameter DIGIT_W = 12,
+    parameter COPIES = 1
 ) (
     input wire clk,
-    input wire [A_W-1:0] mac_a,
-    input wire [B_W-1:0] mac_b,
+    input wire [COPIES*A_W-1:0] mac_a,
+    input wire [COPIES*B_W-1:0] mac_b,
     input wire [ADDENDS*WIDTH-1:0] mac_addends,
     input wire mac_carry_in,
     output wire [WIDTH-1:0] mac_result
 );
 
   // A 17 x 17 digit product missed the clock at the slow corner behind the
-  // operand fan-out, so the digits are 12 bits and the tree takes more rows.
-  localparam DIGIT_W = 12;
+  // operand fan-out, so the digits are 12 bits by default and the tree takes
+  // more rows. An operand straight from a wide register wants narrower ones.
   localparam DIGITS_A = (A_W + DIGIT_W - 2) / DIGIT_W;
   localparam DIGITS_B = (B_W + DIGIT_W - 2) / DIGIT_W;
   localparam EXT_A_W = DIGITS_A * DIGIT_W + 2;
@@ -53,13 +55,27 @@ module sfu_rng_mac #(
 
   localparam LEVELS = tree_levels(0);
 
-  // The extensions carry one spare sign bit, and the spread products and
-  // carries are cut to WIDTH bits, so some bits are unused by design.
+  // An operand may come in several equal copies, each serving an even share
+  // of the other operand's digits, so that no register drives every digit
+  // product. The extensions carry one spare sign bit, and the spread
+  // products and carries are cut to WIDTH bits, so some bits are unused by
+  // design.
   // verilator lint_off UNUSEDSIGNAL
-  wire [EXT_A_W-1:0] a_ext = {{(EXT_A_W - A_W) {mac_a[A_W-1]}}, mac_a};
-  wire [EXT_B_W-1:0] b_ext = {{(EXT_B_W - B_W) {mac_b[B_W-1]}}, mac_b};
-
+  wire [COPIES*EXT_A_W-1:0] a_ext;
+  wire [COPIES*EXT_B_W-1:0] b_ext;
   // verilator lint_on UNUSEDSIGNAL
+
+  genvar c;
+  generate
+    for (c = 0; c < COPIES; c = c + 1) begin : g_copy
+      assign a_ext[c*EXT_A_W+:EXT_A_W] = {
+        {(EXT_A_W - A_W) {mac_a[c*A_W+A_W-1]}}, mac_a[c*A_W+:A_W]
+      };
+      assign b_ext[c*EXT_B_W+:EXT_B_W] = {
+        {(EXT_B_W - B_W) {mac_b[c*B_W+B_W-1]}}, mac_b[c*B_W+:B_W]
+      };
+    end
+  endgenerate
 
   reg [PRODUCTS*PRODUCT_W-1:0] mac_products_s1;
   reg [ADDENDS*WIDTH-1:0] mac_addends_s1;
@@ -78,6 +94,8 @@ module sfu_rng_mac #(
       for (j = 0; j < DIGITS_B; j = j + 1) begin : g_digit_b
         localparam P = i * DIGITS_B + j;
         localparam SHIFT = DIGIT_W * (i + j);
+        localparam A_BASE = (j * COPIES / DIGITS_B) * EXT_A_W;
+        localparam B_BASE = (i * COPIES / DIGITS_A) * EXT_B_W;
 
         wire [DIGIT_W:0] digit_a;
         wire [DIGIT_W:0] digit_b;
@@ -85,10 +103,10 @@ module sfu_rng_mac #(
         wire [SPREAD_W-1:0] spread;
         // verilator lint_on UNUSEDSIGNAL
 
-        assign digit_a = (i == DIGITS_A - 1) ? a_ext[i*DIGIT_W+:DIGIT_W+1] :
-            {1'b0, a_ext[i*DIGIT_W+:DIGIT_W]};
-        assign digit_b = (j == DIGITS_B - 1) ? b_ext[j*DIGIT_W+:DIGIT_W+1] :
-            {1'b0, b_ext[j*DIGIT_W+:DIGIT_W]};
+        assign digit_a = (i == DIGITS_A - 1) ? a_ext[A_BASE+i*DIGIT_W+:DIGIT_W+1] :
+            {1'b0, a_ext[A_BASE+i*DIGIT_W+:DIGIT_W]};
+        assign digit_b = (j == DIGITS_B - 1) ? b_ext[B_BASE+j*DIGIT_W+:DIGIT_W+1] :
+            {1'b0, b_ext[B_BASE+j*DIGIT_W+:DIGIT_W]};
 
         always @(posedge clk) begin
           mac_products_s1[P*PRODUCT_W+:PRODUCT_W] <= $signed(digit_a) * $signed(digit_b);
