@@ -141,6 +141,14 @@ A read of ``FIFO_DATA3`` pops in the cycle its access completes. The new
 level shows in ``FIFO_STATUS`` from the next cycle. A full FIFO that is
 popped and pushed once in one cycle stays full and drops nothing.
 
+The pop and the flush are decoded from the APB address, which arrives late
+in the cycle, so they are kept off the data path. The accepted results are
+always the first ones in producer order, so the k-th pushing producer goes
+to slot W + k (W being the write pointer) whatever the pop and the flush do.
+The FIFO works out the slot write enables for no pop, a pop and a flush
+from its registered state, and the pop and the flush pick one of the three
+last.
+
 The flush is the pulse in cycle C + 1 after the ``SOFT_RESET`` write. It
 empties the FIFO and clears the overflow flag, and the results pushed in
 that same cycle are kept. The overflow flag follows the interrupt rule: a

@@ -446,8 +446,9 @@ module sfu_host_apb #(
   assign host_val_fifo_status = {
     15'd0, host_fifo_overflow, 6'd0, host_fifo_full, host_fifo_empty, host_fifo_level
   };
-  assign host_val_rx_peak = {{(APB_DATA_W - RX_PEAK_INDEX_LSB - $clog2(FFT_N)) {1'b0}}, fpd_peak_index,
-                            fpd_peak_mag};
+  assign host_val_rx_peak = {
+    {(APB_DATA_W - RX_PEAK_INDEX_LSB - $clog2(FFT_N)) {1'b0}}, fpd_peak_index, fpd_peak_mag
+  };
   assign host_val_rx_cfo = {{(32 - NCO_W) {fe_nco_word[NCO_W-1]}}, fe_nco_word};
   assign host_val_code = host_code[host_apb_code_index*32+:32];
 
@@ -586,14 +587,20 @@ module sfu_host_apb #(
   assign host_tx_time = {host_reg_tx_time_hi, host_reg_tx_time_lo};
 
   // code words, reset so that no chip is unknown
+  // A word merges the strobed bytes with its own value, which is what the
+  // read mux returns at its address. Taking the read mux would put the whole
+  // address decode in front of the code registers.
   generate
     for (word = 0; word < CODE_WORDS; word = word + 1) begin : g_code
+      wire [31:0] host_code_merged = (host_code[word*32+:32] & ~host_apb_mask) |
+          (pwdata & host_apb_mask);
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           host_code[word*32+:32] <= 32'd0;
         end else if (host_apb_commit_write && host_apb_code_hit &&
                      (host_apb_code_index == word)) begin
-          host_code[word*32+:32] <= host_apb_merged;
+          host_code[word*32+:32] <= host_code_merged;
         end
       end
     end

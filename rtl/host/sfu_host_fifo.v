@@ -51,15 +51,29 @@ module sfu_host_fifo #(
   reg [PTR_W-1:0] host_fifo_wr_ptr;
   reg [LEVEL_W-1:0] host_fifo_count;
 
+  // acceptance cases, chosen late by the pop and the flush
+  localparam CASES = 3;
+  localparam CASE_HOLD = 0;
+  localparam CASE_POP = 1;
+  localparam CASE_FLUSH = 2;
+
   wire host_fifo_pop_taken;
-  wire [SUM_W-1:0] host_fifo_kept;
-  wire [SUM_W-1:0] host_fifo_free;
+  wire [LEVEL_W-1:0] host_fifo_kept;
+  wire [SUM_W-1:0] host_fifo_free_hold;
+  wire [SUM_W-1:0] host_fifo_free_pop;
   wire [1:0] host_fifo_ahead_tx;
   wire [1:0] host_fifo_ahead_trk;
   wire [1:0] host_fifo_accepted;
-  wire [PTR_W-1:0] host_fifo_slot_rx;
   wire [PTR_W-1:0] host_fifo_slot_tx;
   wire [PTR_W-1:0] host_fifo_slot_trk;
+  wire [FIFO_DEPTH-1:0] host_fifo_source_rx;
+  wire [FIFO_DEPTH-1:0] host_fifo_source_tx;
+  wire [FIFO_DEPTH-1:0] host_fifo_source_trk;
+  wire [CASES-1:0] host_fifo_case_accept_rx;
+  wire [CASES-1:0] host_fifo_case_accept_tx;
+  wire [CASES-1:0] host_fifo_case_accept_trk;
+  wire [CASES*FIFO_DEPTH-1:0] host_fifo_case_write;
+  wire [FIFO_DEPTH-1:0] host_fifo_write;
   wire [PTR_W-1:0] host_fifo_rd_next;
   wire [PTR_W-1:0] host_fifo_wr_next;
 
@@ -77,31 +91,82 @@ module sfu_host_fifo #(
     end
   endfunction
 
-  // free slots for this cycle
-  assign host_fifo_pop_taken = host_fifo_pop & ~host_fifo_empty & ~host_fifo_flush;
-  assign host_fifo_kept = host_fifo_flush ? {SUM_W{1'b0}} :
-      ({1'b0, host_fifo_count} - {{(SUM_W - 1) {1'b0}}, host_fifo_pop_taken});
-  assign host_fifo_free = DEPTH - host_fifo_kept;
-
-  // acceptance in producer order
-  assign host_fifo_ahead_tx = {1'b0, host_fifo_push_rx};
+  // The pop and the flush come from the APB address late in the cycle, so we
+  // keep them off the data path. The accepted results are always the first
+  // ones in producer order, so the k-th pushing producer goes to slot
+  // wr_ptr + k whatever the pop and the flush do. Those two only decide how
+  // many of the pushes are taken, and pick the slot write enables last from
+  // three versions worked out on registered state.
+  assign host_fifo_ahead_tx  = {1'b0, host_fifo_push_rx};
   assign host_fifo_ahead_trk = {1'b0, host_fifo_push_rx} + {1'b0, host_fifo_push_tx};
-  assign host_fifo_accept_rx = host_fifo_push_rx & (host_fifo_free != {SUM_W{1'b0}});
-  assign host_fifo_accept_tx = host_fifo_push_tx &
-      (host_fifo_free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_tx});
-  assign host_fifo_accept_trk = host_fifo_push_trk &
-      (host_fifo_free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_trk});
+  assign host_fifo_slot_tx   = ptr_add(host_fifo_wr_ptr, host_fifo_ahead_tx);
+  assign host_fifo_slot_trk  = ptr_add(host_fifo_wr_ptr, host_fifo_ahead_trk);
+
+  // source of each slot
+  genvar slot;
+  generate
+    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_source
+      assign host_fifo_source_rx[slot]  = host_fifo_push_rx && (host_fifo_wr_ptr == slot);
+      assign host_fifo_source_tx[slot]  = host_fifo_push_tx && (host_fifo_slot_tx == slot);
+      assign host_fifo_source_trk[slot] = host_fifo_push_trk && (host_fifo_slot_trk == slot);
+    end
+  endgenerate
+
+  // free slots without a pop, with one and after a flush
+  assign host_fifo_free_hold = DEPTH - {1'b0, host_fifo_count};
+  assign host_fifo_free_pop  = host_fifo_free_hold + {{(SUM_W - 1) {1'b0}}, ~host_fifo_empty};
+
+  genvar acceptance;
+  generate
+    for (acceptance = 0; acceptance < CASES; acceptance = acceptance + 1) begin : g_case
+      wire [SUM_W-1:0] free;
+      wire accept_rx;
+      wire accept_tx;
+      wire accept_trk;
+
+      if (acceptance == CASE_HOLD) begin : g_hold
+        assign free = host_fifo_free_hold;
+      end else if (acceptance == CASE_POP) begin : g_pop
+        assign free = host_fifo_free_pop;
+      end else begin : g_flush
+        assign free = DEPTH;
+      end
+
+      // acceptance in producer order
+      assign accept_rx = host_fifo_push_rx & (free != {SUM_W{1'b0}});
+      assign accept_tx = host_fifo_push_tx & (free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_tx});
+      assign accept_trk = host_fifo_push_trk & (free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_trk});
+      assign host_fifo_case_accept_rx[acceptance] = accept_rx;
+      assign host_fifo_case_accept_tx[acceptance] = accept_tx;
+      assign host_fifo_case_accept_trk[acceptance] = accept_trk;
+
+      assign host_fifo_case_write[acceptance*FIFO_DEPTH+:FIFO_DEPTH] =
+          (host_fifo_source_rx & {FIFO_DEPTH{accept_rx}}) |
+          (host_fifo_source_tx & {FIFO_DEPTH{accept_tx}}) |
+          (host_fifo_source_trk & {FIFO_DEPTH{accept_trk}});
+    end
+  endgenerate
+
+  // late pick
+  assign host_fifo_pop_taken = host_fifo_pop & ~host_fifo_empty & ~host_fifo_flush;
+  assign host_fifo_accept_rx = host_fifo_flush ? host_fifo_case_accept_rx[CASE_FLUSH] :
+      host_fifo_pop ? host_fifo_case_accept_rx[CASE_POP] : host_fifo_case_accept_rx[CASE_HOLD];
+  assign host_fifo_accept_tx = host_fifo_flush ? host_fifo_case_accept_tx[CASE_FLUSH] :
+      host_fifo_pop ? host_fifo_case_accept_tx[CASE_POP] : host_fifo_case_accept_tx[CASE_HOLD];
+  assign host_fifo_accept_trk = host_fifo_flush ? host_fifo_case_accept_trk[CASE_FLUSH] :
+      host_fifo_pop ? host_fifo_case_accept_trk[CASE_POP] : host_fifo_case_accept_trk[CASE_HOLD];
+  assign host_fifo_write = host_fifo_flush ?
+      host_fifo_case_write[CASE_FLUSH*FIFO_DEPTH+:FIFO_DEPTH] : host_fifo_pop ?
+      host_fifo_case_write[CASE_POP*FIFO_DEPTH+:FIFO_DEPTH] :
+      host_fifo_case_write[CASE_HOLD*FIFO_DEPTH+:FIFO_DEPTH];
+
+  assign host_fifo_kept = host_fifo_flush ? {LEVEL_W{1'b0}} :
+      (host_fifo_count - {{(LEVEL_W - 1) {1'b0}}, host_fifo_pop_taken});
   assign host_fifo_drop = (host_fifo_push_rx & ~host_fifo_accept_rx) |
       (host_fifo_push_tx & ~host_fifo_accept_tx) | (host_fifo_push_trk & ~host_fifo_accept_trk);
   assign host_fifo_accepted = {1'b0, host_fifo_accept_rx} + {1'b0, host_fifo_accept_tx} +
       {1'b0, host_fifo_accept_trk};
 
-  // target slots
-  assign host_fifo_slot_rx = host_fifo_wr_ptr;
-  assign host_fifo_slot_tx = ptr_add(host_fifo_wr_ptr, {1'b0, host_fifo_accept_rx});
-  assign host_fifo_slot_trk = ptr_add(
-      host_fifo_wr_ptr, {1'b0, host_fifo_accept_rx} + {1'b0, host_fifo_accept_tx}
-  );
   assign host_fifo_wr_next = ptr_add(host_fifo_wr_ptr, host_fifo_accepted);
   assign host_fifo_rd_next = host_fifo_flush ? host_fifo_wr_ptr : ptr_add(
       host_fifo_rd_ptr, {1'b0, host_fifo_pop_taken}
@@ -117,23 +182,24 @@ module sfu_host_fifo #(
     end else begin
       host_fifo_rd_ptr <= host_fifo_rd_next;
       host_fifo_wr_ptr <= host_fifo_wr_next;
-      host_fifo_count <= host_fifo_kept[LEVEL_W-1:0] + {{(LEVEL_W - 2) {1'b0}}, host_fifo_accepted};
+      host_fifo_count <= host_fifo_kept + {{(LEVEL_W - 2) {1'b0}}, host_fifo_accepted};
       host_fifo_overflow <= (host_fifo_overflow & ~host_fifo_overflow_clear & ~host_fifo_flush) |
           host_fifo_drop;
     end
   end
 
   // entry storage, data only
-  genvar slot;
   generate
     for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_slot
       always @(posedge clk) begin
-        if (host_fifo_accept_rx && (host_fifo_slot_rx == slot)) begin
-          host_fifo_mem[slot] <= host_fifo_entry_rx;
-        end else if (host_fifo_accept_tx && (host_fifo_slot_tx == slot)) begin
-          host_fifo_mem[slot] <= host_fifo_entry_tx;
-        end else if (host_fifo_accept_trk && (host_fifo_slot_trk == slot)) begin
-          host_fifo_mem[slot] <= host_fifo_entry_trk;
+        if (host_fifo_write[slot]) begin
+          if (host_fifo_source_rx[slot]) begin
+            host_fifo_mem[slot] <= host_fifo_entry_rx;
+          end else if (host_fifo_source_tx[slot]) begin
+            host_fifo_mem[slot] <= host_fifo_entry_tx;
+          end else begin
+            host_fifo_mem[slot] <= host_fifo_entry_trk;
+          end
         end
       end
     end
