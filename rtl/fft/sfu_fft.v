@@ -53,9 +53,11 @@ module sfu_fft #(
   localparam ROM_SHIFT = FFT_ROM_LOG2N - LOG2N;
   localparam SHIFT_W = 5;
   localparam SPEC_WORD_W = 2 * FFT_SPEC_W;
+  localparam TW_SET_W = 4 * FFT_TW_W;
   localparam [CIR_W-1:0] CODE_ONE = 1 << FFT_IN_TOP;
   localparam [SHIFT_W-1:0] IN_TOP = FFT_IN_TOP;
-  localparam [SHIFT_W-1:0] ACC_TOP = ACC_WIDTH - 1;
+  localparam integer ACC_TOP_VALUE = ACC_WIDTH - 1;
+  localparam [SHIFT_W-1:0] ACC_TOP = ACC_TOP_VALUE[SHIFT_W-1:0];
   localparam [SHIFT_W-1:0] SAMPLE_TOP = SAMPLE_W - 1;
   localparam [SHIFT_W-1:0] SCALE_BASE = LOG2N - 1;
   localparam DELAY_W = FFT_LAT - 1;
@@ -332,18 +334,34 @@ module sfu_fft #(
   end
 
   reg [BANKS*CIR_WORD_W-1:0] lane_data_s2;
+  reg [FFT_BFLY*CIR_WORD_W-1:0] lane_b_copy_s2;
   always @(posedge clk) begin
     lane_data_s2 <= fft_from_code_s1 ? code_data_s1 : xbar_rd_out_s1;
+  end
+
+  // The butterflies' products with the low twiddle half take this copy of
+  // the upper operands. The attribute keeps synthesis from merging it with
+  // the lane registers.
+  (* keep *)
+  always @(posedge clk) begin
+    lane_b_copy_s2 <= fft_from_code_s1 ? code_data_s1[FFT_BFLY*CIR_WORD_W+:FFT_BFLY*CIR_WORD_W] :
+        xbar_rd_out_s1[FFT_BFLY*CIR_WORD_W+:FFT_BFLY*CIR_WORD_W];
   end
 
   assign cir_rd_data = lane_data_s2;
 
   // twiddles from the quarter-wave table, or the conjugate spectrum
+  // Each twiddle is also held negated for the butterfly's b_im products,
+  // which halves the load on every twiddle register. The spectrum parts stay
+  // below 2^16 in magnitude, so their negation cannot wrap.
   wire [FFT_SPEC_BANKS*SPEC_WORD_W-1:0] spec_rd_data_s1;
   wire [FFT_BFLY*2*FFT_ROM_VALUE_W-1:0] rom_value_s1;
   reg [FFT_BFLY-1:0] rom_quadrant_s1;
   reg [FFT_BFLY*FFT_TW_W-1:0] tw_re_s2;
   reg [FFT_BFLY*FFT_TW_W-1:0] tw_im_s2;
+  reg [FFT_BFLY*FFT_TW_W-1:0] tw_re_neg_s2;
+  reg [FFT_BFLY*FFT_TW_W-1:0] tw_im_neg_s2;
+  reg [FFT_BFLY*TW_SET_W-1:0] tw_copy_s2;
 
   genvar i;
   generate
@@ -368,16 +386,30 @@ module sfu_fft #(
       };
       wire [FFT_TW_W-1:0] rot_re_s1 = rom_quadrant_s1[i] ? -sin_s1 : cos_s1;
       wire [FFT_TW_W-1:0] rot_im_s1 = rom_quadrant_s1[i] ? -cos_s1 : -sin_s1;
+      wire [FFT_TW_W-1:0] rot_re_neg_s1 = rom_quadrant_s1[i] ? sin_s1 : -cos_s1;
+      wire [FFT_TW_W-1:0] rot_im_neg_s1 = rom_quadrant_s1[i] ? cos_s1 : sin_s1;
       wire [SPEC_WORD_W-1:0] spec_s1 = spec_rd_data_s1[{fft_half_s1, i[2]}*SPEC_WORD_W+:SPEC_WORD_W];
 
+      wire [FFT_TW_W-1:0] tw_re_s1 = fft_mult_s1 ? spec_s1[FFT_SPEC_W-1:0] : rot_re_s1;
+      wire [FFT_TW_W-1:0] tw_im_s1 = fft_mult_s1 ? -spec_s1[SPEC_WORD_W-1:FFT_SPEC_W] :
+          fft_inverse_s1 ? -rot_im_s1 : rot_im_s1;
+      wire [FFT_TW_W-1:0] tw_re_neg_s1 = fft_mult_s1 ? -spec_s1[FFT_SPEC_W-1:0] : rot_re_neg_s1;
+      wire [FFT_TW_W-1:0] tw_im_neg_s1 = fft_mult_s1 ? spec_s1[SPEC_WORD_W-1:FFT_SPEC_W] :
+          fft_inverse_s1 ? rot_im_s1 : rot_im_neg_s1;
+
       always @(posedge clk) begin
-        if (fft_mult_s1) begin
-          tw_re_s2[i*FFT_TW_W+:FFT_TW_W] <= spec_s1[FFT_SPEC_W-1:0];
-          tw_im_s2[i*FFT_TW_W+:FFT_TW_W] <= -spec_s1[SPEC_WORD_W-1:FFT_SPEC_W];
-        end else begin
-          tw_re_s2[i*FFT_TW_W+:FFT_TW_W] <= rot_re_s1;
-          tw_im_s2[i*FFT_TW_W+:FFT_TW_W] <= fft_inverse_s1 ? -rot_im_s1 : rot_im_s1;
-        end
+        tw_re_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_re_s1;
+        tw_im_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_im_s1;
+        tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_re_neg_s1;
+        tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_im_neg_s1;
+      end
+
+      // The butterfly's products with the low data half take this copy.
+      // The attribute keeps synthesis from merging it with the registers
+      // above.
+      (* keep *)
+      always @(posedge clk) begin
+        tw_copy_s2[i*TW_SET_W+:TW_SET_W] <= {tw_im_neg_s1, tw_re_neg_s1, tw_im_s1, tw_re_s1};
       end
     end
   endgenerate
@@ -406,8 +438,12 @@ module sfu_fft #(
           .rst_n(rst_n),
           .fft_a_s2(lane_data_s2[i*CIR_WORD_W+:CIR_WORD_W]),
           .fft_b_s2(lane_data_s2[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
+          .fft_b_copy_s2(lane_b_copy_s2[i*CIR_WORD_W+:CIR_WORD_W]),
           .fft_tw_re_s2(tw_re_s2[i*FFT_TW_W+:FFT_TW_W]),
           .fft_tw_im_s2(tw_im_s2[i*FFT_TW_W+:FFT_TW_W]),
+          .fft_tw_re_neg_s2(tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
+          .fft_tw_im_neg_s2(tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
+          .fft_tw_copy_s2(tw_copy_s2[i*TW_SET_W+:TW_SET_W]),
           .fft_halve_s2(fft_halve_s2),
           .fft_mult_s2(fft_mult_s2),
           .fft_lo_s6(lane_out_s6[i*CIR_WORD_W+:CIR_WORD_W]),

@@ -1,7 +1,10 @@
 // Radix-2 butterfly with a pipelined complex multiplier.
 // We rotate the upper input by the twiddle and then form a + w*b and a - w*b,
 // halving with rounding when the pass asks for it. In the spectrum multiply
-// pass the adder is bypassed and both outputs carry the halved product.
+// pass the adder is bypassed and both outputs carry the halved product. The
+// imaginary part of b meets the negated twiddle, the low half of b a second
+// copy of the twiddles, and the low twiddle half a second copy of b, so that
+// no operand register drives more than a quarter of the quarter products.
 
 module sfu_fft_bfly (
     input wire clk,
@@ -9,8 +12,12 @@ module sfu_fft_bfly (
 
     input wire [47:0] fft_a_s2,
     input wire [47:0] fft_b_s2,
+    input wire [47:0] fft_b_copy_s2,
     input wire [17:0] fft_tw_re_s2,
     input wire [17:0] fft_tw_im_s2,
+    input wire [17:0] fft_tw_re_neg_s2,
+    input wire [17:0] fft_tw_im_neg_s2,
+    input wire [71:0] fft_tw_copy_s2,
     input wire fft_halve_s2,
     input wire fft_mult_s2,
 
@@ -44,15 +51,37 @@ module sfu_fft_bfly (
   wire signed [FFT_MUL_HIGH_W-1:0] b_im_high_s2 = fft_b_s2[FFT_WORD_W-1:CIR_W+FFT_MUL_SPLIT];
   wire signed [LOW_W-1:0] b_re_low_s2 = {1'b0, fft_b_s2[FFT_MUL_SPLIT-1:0]};
   wire signed [LOW_W-1:0] b_im_low_s2 = {1'b0, fft_b_s2[CIR_W+FFT_MUL_SPLIT-1:CIR_W]};
+  wire signed [FFT_MUL_HIGH_W-1:0] cb_re_high_s2 = fft_b_copy_s2[CIR_W-1:FFT_MUL_SPLIT];
+  wire signed [FFT_MUL_HIGH_W-1:0] cb_im_high_s2 = fft_b_copy_s2[FFT_WORD_W-1:CIR_W+FFT_MUL_SPLIT];
+  wire signed [LOW_W-1:0] cb_re_low_s2 = {1'b0, fft_b_copy_s2[FFT_MUL_SPLIT-1:0]};
+  wire signed [LOW_W-1:0] cb_im_low_s2 = {1'b0, fft_b_copy_s2[CIR_W+FFT_MUL_SPLIT-1:CIR_W]};
   wire signed [TW_HIGH_W-1:0] w_re_high_s2 = fft_tw_re_s2[FFT_TW_W-1:TW_SPLIT];
   wire signed [TW_HIGH_W-1:0] w_im_high_s2 = fft_tw_im_s2[FFT_TW_W-1:TW_SPLIT];
   wire signed [TW_LOW_W-1:0] w_re_low_s2 = {1'b0, fft_tw_re_s2[TW_SPLIT-1:0]};
   wire signed [TW_LOW_W-1:0] w_im_low_s2 = {1'b0, fft_tw_im_s2[TW_SPLIT-1:0]};
+  wire signed [TW_HIGH_W-1:0] nw_re_high_s2 = fft_tw_re_neg_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_HIGH_W-1:0] nw_im_high_s2 = fft_tw_im_neg_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_LOW_W-1:0] nw_re_low_s2 = {1'b0, fft_tw_re_neg_s2[TW_SPLIT-1:0]};
+  wire signed [TW_LOW_W-1:0] nw_im_low_s2 = {1'b0, fft_tw_im_neg_s2[TW_SPLIT-1:0]};
+
+  // copy of the four twiddles for the low data half
+  wire [FFT_TW_W-1:0] copy_re_s2 = fft_tw_copy_s2[0+:FFT_TW_W];
+  wire [FFT_TW_W-1:0] copy_im_s2 = fft_tw_copy_s2[FFT_TW_W+:FFT_TW_W];
+  wire [FFT_TW_W-1:0] copy_re_neg_s2 = fft_tw_copy_s2[2*FFT_TW_W+:FFT_TW_W];
+  wire [FFT_TW_W-1:0] copy_im_neg_s2 = fft_tw_copy_s2[3*FFT_TW_W+:FFT_TW_W];
+  wire signed [TW_HIGH_W-1:0] cw_re_high_s2 = copy_re_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_HIGH_W-1:0] cw_im_high_s2 = copy_im_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_LOW_W-1:0] cw_re_low_s2 = {1'b0, copy_re_s2[TW_SPLIT-1:0]};
+  wire signed [TW_LOW_W-1:0] cw_im_low_s2 = {1'b0, copy_im_s2[TW_SPLIT-1:0]};
+  wire signed [TW_HIGH_W-1:0] cnw_re_high_s2 = copy_re_neg_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_HIGH_W-1:0] cnw_im_high_s2 = copy_im_neg_s2[FFT_TW_W-1:TW_SPLIT];
+  wire signed [TW_LOW_W-1:0] cnw_re_low_s2 = {1'b0, copy_re_neg_s2[TW_SPLIT-1:0]};
+  wire signed [TW_LOW_W-1:0] cnw_im_low_s2 = {1'b0, copy_im_neg_s2[TW_SPLIT-1:0]};
 
   // partial products
   // Both operands are split, because a product with the whole twiddle missed
   // the clock at the slow corner. The quarter products are summed at once in
-  // the next stage.
+  // the next stage. The ii and ir products hold -b_im*w_im and -b_im*w_re.
   reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] rr_high_top_s3;
   reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] ii_high_top_s3;
   reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] ri_high_top_s3;
@@ -72,21 +101,21 @@ module sfu_fft_bfly (
 
   always @(posedge clk) begin
     rr_high_top_s3 <= b_re_high_s2 * w_re_high_s2;
-    ii_high_top_s3 <= b_im_high_s2 * w_im_high_s2;
+    ii_high_top_s3 <= b_im_high_s2 * nw_im_high_s2;
     ri_high_top_s3 <= b_re_high_s2 * w_im_high_s2;
-    ir_high_top_s3 <= b_im_high_s2 * w_re_high_s2;
-    rr_high_bottom_s3 <= b_re_high_s2 * w_re_low_s2;
-    ii_high_bottom_s3 <= b_im_high_s2 * w_im_low_s2;
-    ri_high_bottom_s3 <= b_re_high_s2 * w_im_low_s2;
-    ir_high_bottom_s3 <= b_im_high_s2 * w_re_low_s2;
-    rr_low_top_s3 <= b_re_low_s2 * w_re_high_s2;
-    ii_low_top_s3 <= b_im_low_s2 * w_im_high_s2;
-    ri_low_top_s3 <= b_re_low_s2 * w_im_high_s2;
-    ir_low_top_s3 <= b_im_low_s2 * w_re_high_s2;
-    rr_low_bottom_s3 <= b_re_low_s2 * w_re_low_s2;
-    ii_low_bottom_s3 <= b_im_low_s2 * w_im_low_s2;
-    ri_low_bottom_s3 <= b_re_low_s2 * w_im_low_s2;
-    ir_low_bottom_s3 <= b_im_low_s2 * w_re_low_s2;
+    ir_high_top_s3 <= b_im_high_s2 * nw_re_high_s2;
+    rr_high_bottom_s3 <= cb_re_high_s2 * w_re_low_s2;
+    ii_high_bottom_s3 <= cb_im_high_s2 * nw_im_low_s2;
+    ri_high_bottom_s3 <= cb_re_high_s2 * w_im_low_s2;
+    ir_high_bottom_s3 <= cb_im_high_s2 * nw_re_low_s2;
+    rr_low_top_s3 <= b_re_low_s2 * cw_re_high_s2;
+    ii_low_top_s3 <= b_im_low_s2 * cnw_im_high_s2;
+    ri_low_top_s3 <= b_re_low_s2 * cw_im_high_s2;
+    ir_low_top_s3 <= b_im_low_s2 * cnw_re_high_s2;
+    rr_low_bottom_s3 <= cb_re_low_s2 * cw_re_low_s2;
+    ii_low_bottom_s3 <= cb_im_low_s2 * cnw_im_low_s2;
+    ri_low_bottom_s3 <= cb_re_low_s2 * cw_im_low_s2;
+    ir_low_bottom_s3 <= cb_im_low_s2 * cnw_re_low_s2;
   end
 
   // whole partial products
@@ -109,10 +138,10 @@ module sfu_fft_bfly (
   reg signed  [SUM_W-1:0] im_low_s4;
 
   always @(posedge clk) begin
-    re_high_s4 <= rr_high_s3 - ii_high_s3;
-    im_high_s4 <= ri_high_s3 + ir_high_s3;
-    re_low_s4  <= rr_low_s3 - ii_low_s3;
-    im_low_s4  <= ri_low_s3 + ir_low_s3;
+    re_high_s4 <= rr_high_s3 + ii_high_s3;
+    im_high_s4 <= ri_high_s3 - ir_high_s3;
+    re_low_s4  <= rr_low_s3 + ii_low_s3;
+    im_low_s4  <= ri_low_s3 - ir_low_s3;
   end
 
   // The low sum only contributes its carries above the split, so we add its
