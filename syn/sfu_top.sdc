@@ -1,13 +1,21 @@
 # Timing constraints for sfu_top (ASAP7, times in ps)
 
 set clk_period 2000
+set clk_setup_uncertainty 50
+set clk_hold_uncertainty 20
 set input_delay_max 500
 set input_delay_min 100
 set output_delay_max 500
 set output_delay_min 0
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Setup keeps room for jitter and for the skew that the clock tree will add.
+# Hold launches and captures on the same edge, so jitter drops out and only a
+# skew margin is left. Hold is repaired after clock tree synthesis, once the
+# real skew is known.
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+set_clock_uncertainty -hold $clk_hold_uncertainty [get_clocks clk]
 
 # data inputs
 set data_inputs [get_ports {adc_valid adc_i0* adc_q0* adc_i1* adc_q1* psel penable pwrite paddr* pwdata* pstrb* pprot* m_axis_tready}]
