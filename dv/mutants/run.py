@@ -32,9 +32,13 @@ def run_mutant(row, build, sim):
     path = os.path.join(root, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    # Edits above a drawn line move it, so we take the matching line nearest
+    # to the recorded number.
+    recorded = int(row["line"]) - 1
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
         return row, "line gone"
+    number = min(matches, key=lambda n: abs(n - recorded))
     indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
