@@ -278,9 +278,11 @@ poll TX, reply RX and final TX, and the remote's reception of the poll
 (rx1'), transmission of the reply (tx2') and reception of the final (rx3').
 The presentation time Tp in force when the command is issued goes with the
 command. Commands and prediction requests are served in the order they were
-issued, so a prediction sees every update issued before it. A new command
-can be issued every ten cycles, and the RANGE result of every command is in
-the FIFO at most 200 cycles after the write of ``RNG_HI`` completes.
+issued, so a prediction sees every update issued before it. The ranging
+unit takes at most one command or prediction request every ten cycles, and
+a write of ``RNG_HI`` or ``PREDICT_REQ`` that comes sooner is held with
+``pready`` low until then. The RANGE result of every command is in the FIFO
+at most 200 cycles after the write of ``RNG_HI`` completes.
 
 The local timestamps tx1, rx2 (with its 2D) and tx3 are looked up in the
 timestamp buffers, which hold the last 16 tags of each kind. With

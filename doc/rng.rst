@@ -14,9 +14,11 @@ Operation
 
 A command is taken when ``host_cmd_valid`` and ``rng_cmd_ready`` are both
 high. It is given the next of ``RNG_SLOTS`` = 8 slots in rotation and keeps
-that slot until the tracker takes its result, so ``rng_cmd_ready`` is low
-only while all eight slots are in use. At one command every ten cycles a
-slot is held for about 66 cycles, so ready stays high. The slot holds the
+that slot until the tracker takes its result. After every transfer
+``rng_cmd_ready`` is low for nine cycles (``RNG_CMD_SPACING`` = 10), so at
+most one command is taken every ten cycles, and a prediction request counts
+as a command. At that rate a slot is held for about 66 cycles, so ready is
+not lowered for want of a slot while the tracker keeps up. The slot holds the
 type, controller, mask, reply tag and Tp from the transfer cycle, which is
 why a later change of the presentation time never reaches a command already
 taken.
@@ -140,7 +142,18 @@ Latency and throughput
 With the tracker ready, the result of a range command with status OK is
 offered 65 cycles after its transfer, and any other command 16 cycles after
 it. Each slot's divider takes a new division 49 cycles after the last, so
-the eight slots sustain one command per cycle in bursts and one command
-every 8.1 cycles indefinitely. The bound checker ``sfu_rng_checker`` asserts
-the two handshakes, in-order delivery against its own record of accepted
-commands, and that every division starts in an idle slot.
+the dividers alone would sustain one command every 8.1 cycles.
+
+The tracker keeps a range update in its loop for ten cycles, which sets the
+rate for the whole ranging path. We take commands no faster than that, so
+results never queue behind each other and each one keeps the latency of a
+lone command. A host that writes ``RNG_HI`` or ``PREDICT_REQ`` more often is
+held in wait states until the command is taken, and every RANGE result then
+reaches the FIFO within 200 cycles of the completion of its write. Without
+the spacing, a burst of eight writes four cycles apart would be taken at
+once, and its last result would arrive 212 cycles after its write.
+
+The bound checker ``sfu_rng_checker`` asserts the two handshakes, the
+nine low cycles of ready after every transfer, in-order delivery against its
+own record of accepted commands, and that every division starts in an idle
+slot.

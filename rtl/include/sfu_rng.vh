@@ -2,6 +2,10 @@
 
 localparam RNG_SLOTS = 8;
 localparam RNG_SLOT_W = 3;
+localparam RNG_CMD_SPACING = 10;
+localparam RNG_CMD_GAP_W = 4;
+localparam [RNG_CMD_GAP_W-1:0] RNG_CMD_GAP = RNG_CMD_SPACING - 1;
+localparam [RNG_CMD_GAP_W-1:0] RNG_CMD_GAP_LAST = 1;
 localparam RNG_SUM_W = INTERVAL_W + 2;
 localparam RNG_SPREAD_W = INTERVAL_W + 3;
 localparam RNG_LOG2N = (FFT_N >= 4096) ? 12 : (FFT_N >= 2048) ? 11 : (FFT_N >= 1024) ? 10 :

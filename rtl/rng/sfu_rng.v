@@ -3,8 +3,8 @@
 // denominator and the drift-corrected numerator in a fixed pipeline, and
 // divide in one of RNG_SLOTS multi-cycle dividers taken in turn. Every
 // command holds its slot from acceptance until the tracker takes it, so
-// results leave strictly in acceptance order and ready drops only when all
-// slots are taken.
+// results leave strictly in acceptance order. We take at most one command
+// every RNG_CMD_SPACING cycles, the rate of the tracker's update loop.
 
 module sfu_rng #(
     parameter FFT_N = 1024,
@@ -80,6 +80,10 @@ module sfu_rng #(
   reg [TIME_W-1:0] rng_slot_tp[0:RNG_SLOTS-1];
   reg [RNG_SLOT_W-1:0] rng_accept_ptr;
   reg [RNG_SLOT_W-1:0] rng_out_ptr;
+
+  // command spacing
+  reg [RNG_CMD_GAP_W-1:0] rng_cmd_gap;
+  reg rng_cmd_open;
 
   // pipeline
   reg rng_valid_s1;
@@ -173,7 +177,23 @@ module sfu_rng #(
     end
   end
 
-  assign rng_cmd_ready = rng_running && !rng_slot_busy[rng_accept_ptr];
+  // Ready stays low for the RNG_CMD_SPACING - 1 cycles after a transfer. A
+  // faster host would queue results behind the tracker and push the later
+  // results of a burst past the latency limit.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rng_cmd_gap  <= {RNG_CMD_GAP_W{1'b0}};
+      rng_cmd_open <= 1'b1;
+    end else if (rng_accept) begin
+      rng_cmd_gap  <= RNG_CMD_GAP;
+      rng_cmd_open <= 1'b0;
+    end else if (!rng_cmd_open) begin
+      rng_cmd_gap  <= rng_cmd_gap - 1'b1;
+      rng_cmd_open <= (rng_cmd_gap == RNG_CMD_GAP_LAST);
+    end
+  end
+
+  assign rng_cmd_ready = rng_running && rng_cmd_open && !rng_slot_busy[rng_accept_ptr];
 
   // lookup request
   assign rng_lookup_valid = rng_valid_s1 && rng_type_s1 == CMD_RANGE;

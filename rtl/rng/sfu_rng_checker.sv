@@ -3,7 +3,8 @@
 module sfu_rng_checker #(
     parameter CTRL_COUNT = 8,
     parameter SLOTS = 8,
-    parameter SLOT_W = 3
+    parameter SLOT_W = 3,
+    parameter CMD_SPACING = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -114,6 +115,11 @@ module sfu_rng_checker #(
   a_out_slot_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rng_out_valid |-> rng_slot_busy[rng_out_ptr]);
 
+  // commands at most one per spacing interval
+  a_cmd_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept |=> !rng_cmd_ready [* (CMD_SPACING - 1)]);
+
   c_backpressure :
   cover property (@(posedge clk) disable iff (!rst_n) host_cmd_valid && !rng_cmd_ready);
 
@@ -122,7 +128,8 @@ endmodule
 bind sfu_rng sfu_rng_checker #(
     .CTRL_COUNT(CTRL_COUNT),
     .SLOTS(RNG_SLOTS),
-    .SLOT_W(RNG_SLOT_W)
+    .SLOT_W(RNG_SLOT_W),
+    .CMD_SPACING(RNG_CMD_SPACING)
 ) u_rng_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -579,23 +579,22 @@ module sfu_rngtrk_tb;
     drain();
   endtask
 
-  // random commands, also back to back to exercise ready
+  // random commands, also back to back to exercise ready and the spacing
   task automatic test_random(input int count, input int gap);
     int choice;
     spacing = gap;
     for (int i = 0; i < count; i++) begin
       choice = $urandom_range(99);
-      if (choice < 60) normal_exchange(pick_ctrl(), past($urandom_range(300)), gap >= 10);
-      else if (choice < 85) predict($urandom(), sys_time + $urandom_range(1 << 24), gap >= 10);
+      if (choice < 60) normal_exchange(pick_ctrl(), past($urandom_range(300)));
+      else if (choice < 85) predict($urandom(), sys_time + $urandom_range(1 << 24));
       else if (choice < 90)
         exchange(pick_ctrl(), {$urandom(), $urandom()}, {$urandom(), $urandom()}, $urandom(),
-                 $urandom(), $urandom(), past(100), sys_time, 0, gap >= 10);
+                 $urandom(), $urandom(), past(100), sys_time, 0);
       else if (choice < 95)
         exchange(pick_ctrl(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), past(100),
-                 sys_time + {$urandom(), $urandom()}, 0, gap >= 10);
+                 sys_time + {$urandom(), $urandom()}, 0);
       else
-        exchange(pick_ctrl(), 1000, 1000, 1000, 1000, 0, past(100), sys_time, $urandom_range(3, 1),
-                 gap >= 10);
+        exchange(pick_ctrl(), 1000, 1000, 1000, 1000, 0, past(100), sys_time, $urandom_range(3, 1));
       if ($urandom_range(49) == 0) repeat ($urandom_range(700)) @(posedge clk);
     end
     drain();
