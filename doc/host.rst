@@ -79,9 +79,11 @@ end of its setup phase, so ``host_cmd_valid`` is high from the first access
 cycle on (one cycle after the setup cycle). The access then waits with
 ``pready`` low until ``rng_cmd_ready`` is high. The command is taken and the
 access completes in the same cycle, so a second command write simply waits
-in its own access phase. The command carries the ``RNG_CMD`` and
-``RNG_RX1`` to ``RNG_RX3`` registers, the ``RNG_HI`` value after the strobe
-merge, and the presentation time Tp as it stands in the setup cycle.
+in its own access phase. The ranging unit takes at most one command every
+ten cycles, so a host that writes commands faster sees wait states. The
+command carries the ``RNG_CMD`` and ``RNG_RX1`` to ``RNG_RX3`` registers,
+the ``RNG_HI`` value after the strobe merge, and the presentation time Tp as
+it stands in the setup cycle.
 
 Tp changes only on a write of ``PRES_TIME_HI``, which makes
 {``PRES_TIME_HI``, ``PRES_TIME_LO``} the new Tp. A write of ``PRES_TIME_LO``

@@ -520,6 +520,65 @@ task automatic test_fifo_directed();
   model_drops = 0;
 endtask
 
+// one free slot at every pointer position
+task automatic test_fifo_one_slot();
+  logic [ 31:0] data;
+  logic [127:0] entries[3];
+  push_errors = 0;
+  for (int offset = 0; offset < FIFO_DEPTH; offset++) begin
+    push_cycle(0, 0, 1);
+    drain_fifo();
+
+    // three results in one cycle keep RX
+    for (int k = 0; k < FIFO_DEPTH - 1; k++) push_cycle(0, 1, 0);
+    apb.write(A_IRQ_STATUS, 32'h7F);
+    model_drops = 0;
+    push_cycle(1, 1, 1);
+    read_check(A_IRQ_STATUS, 32'h11, "RX kept in the last slot");
+    read_check(A_FIFO_STATUS, 32'h1_0200 | FIFO_DEPTH);
+    if (model_drops != 2)
+      fail($sformatf("%0d drops at offset %0d, expected 2", model_drops, offset));
+    drain_fifo();
+    apb.write(A_FIFO_STATUS, 32'h1_0000);
+  end
+
+  // An RX result one cycle behind the other two finds the FIFO full.
+  for (int k = 0; k < FIFO_DEPTH - 1; k++) push_cycle(0, 0, 1);
+  apb.write(A_IRQ_STATUS, 32'h7F);
+  model_drops = 0;
+  push(0, 1, 1, entries);
+  @(negedge bus.clk);
+  push(1, 0, 0, entries);
+  @(negedge bus.clk);
+  push_idle();
+  read_check(A_IRQ_STATUS, 32'h12, "RX dropped a cycle late");
+  if (model_drops != 2) fail($sformatf("%0d drops with RX late, expected 2", model_drops));
+  drain_fifo();
+  apb.write(A_FIFO_STATUS, 32'h1_0000);
+
+  // a pop beside three results keeps RX and TX
+  for (int k = 0; k < FIFO_DEPTH - 1; k++) push_cycle(0, 0, 1);
+  apb.write(A_IRQ_STATUS, 32'h7F);
+  model_drops = 0;
+  fork
+    apb.read(A_FIFO_DATA3, data);
+    begin
+      @(negedge bus.clk);
+      push(1, 1, 1, entries);
+      @(negedge bus.clk);
+      push_idle();
+    end
+  join
+  read_check(A_IRQ_STATUS, 32'h13, "RX and TX kept beside a pop");
+  read_check(A_FIFO_STATUS, 32'h1_0200 | FIFO_DEPTH);
+  if (model_drops != 1) fail($sformatf("%0d drops beside a pop, expected 1", model_drops));
+  drain_fifo();
+  apb.write(A_FIFO_STATUS, 32'h1_0000);
+  apb.write(A_IRQ_STATUS, 32'h7F);
+  model_drops = 0;
+  push_errors = 1;
+endtask
+
 // random traffic from three producers, driven by a thread of the test
 bit random_pushes;
 int push_percent;
@@ -803,6 +862,7 @@ task automatic run_all();
   test_code_guard();
   test_commands();
   test_fifo_directed();
+  test_fifo_one_slot();
   test_fifo_random();
   test_irq();
   test_readout();
