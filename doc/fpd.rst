@@ -17,9 +17,9 @@ Operation
 in that cycle.
 
 #. The first pass reads all N/16 groups. The magnitude of every sample is
-   max(|re|, |im|) + floor(min(|re|, |im|) / 2), a 25-bit value. We keep
-   the peak magnitude and its index, the lowest index winning a tie, and
-   sum the magnitudes of the noise window, the last quarter of the CIR
+   max(abs(re), abs(im)) + floor(min(abs(re), abs(im)) / 2), a 25-bit
+   value. We keep the peak magnitude and its index, the lowest index
+   winning a tie, and sum the magnitudes of the noise window, the last quarter of the CIR
    (indices 3N/4 to N−1). The noise mean is that sum shifted right by
    log2(N/4).
 #. The threshold is the larger of floor(noise factor × noise mean / 16)
