@@ -4,6 +4,7 @@ interface probe_if (
 );
   logic [39:0] sys_time;
   logic trk_result_valid;
+  logic tsu_rx_result_valid;
   logic [127:0] trk_result_entry;
   logic host_cmd_transfer;
   logic host_tx_req;
@@ -13,6 +14,7 @@ interface probe_if (
     default input #1step;
     input sys_time;
     input trk_result_valid;
+    input tsu_rx_result_valid;
     input trk_result_entry;
     input host_cmd_transfer;
     input host_tx_req;

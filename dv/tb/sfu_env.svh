@@ -26,6 +26,7 @@ class sfu_env;
 
   // cycles of tracker results and of command transfers
   longint tracker_cycles[$];
+  longint rx_result_cycles[$];
   bit [127:0] tracker_entries[$];
   longint command_cycles[$];
   longint tx_request_cycles[$];
@@ -75,6 +76,7 @@ class sfu_env;
         tracker_cycles.push_back(vclk.cb.cycle);
         tracker_entries.push_back(vprobe.cb.trk_result_entry);
       end
+      if (vprobe.cb.tsu_rx_result_valid === 1'b1) rx_result_cycles.push_back(vclk.cb.cycle);
       if (vprobe.cb.host_cmd_transfer === 1'b1) command_cycles.push_back(vclk.cb.cycle);
       if (vprobe.cb.host_tx_req === 1'b1) tx_request_cycles.push_back(vclk.cb.cycle);
     end

@@ -493,6 +493,9 @@ class sfu_test_fifo_overflow extends sfu_test_base;
       env.write_reg(REG_PREDICT_REQ, 32'h1);
     end
     env.wait_fifo_status(1 << 16, 1 << 16, 1000, "overflow");
+    // the ranging unit takes a request every ten cycles, so the last
+    // predictions arrive after the overflow is first seen
+    env.wait_cycles(100);
     check_reg(REG_FIFO_STATUS, {
               15'h0, env.tlm.fifo_overflow, 6'h0, 1'b1, 1'b0, 8'(env.tlm.fifo_level)},
               32'h0001_03FF, "FIFO_STATUS when full and overflowed");

@@ -954,6 +954,7 @@ class sfu_test_fifo_corners extends sfu_test_reset_base;
     env.wait_cycles(4);
     irq_rises.delete();
     env.tracker_cycles.delete();
+    env.rx_result_cycles.delete();
 
     schedule_frame(reply_symbols, 2);
     true_sys = sfu_model_arrival_phys() - rx_delay + real'(env.time_offset);
@@ -968,7 +969,7 @@ class sfu_test_fifo_corners extends sfu_test_reset_base;
     env.set_rx_enable(0);
 
     env.wait_launch(100, seen);
-    rx_cycle  = (irq_rises.size() > 0) ? irq_rises[0] - 1 : -1;
+    rx_cycle  = (env.rx_result_cycles.size() > 0) ? env.rx_result_cycles[0] : -1;
     tx_cycle  = (seen != null) ? seen.start_cycle + tx_latency : -1;
     trk_cycle = (env.tracker_cycles.size() > 0) ? env.tracker_cycles[0] : -1;
     $display(
@@ -1003,10 +1004,6 @@ class sfu_test_fifo_corners extends sfu_test_reset_base;
     env.write_reg(REG_FIFO_STATUS, 1 << 16);
     env.tlm.fifo_overflow = 0;
     aligned = (rx_cycle == tx_cycle && tx_cycle == trk_cycle && rx_cycle >= 0);
-
-    // An RX result that vanished while the other two met is taken as aligned, and the
-    // scoreboard has already reported the missing RX entry.
-    if (rx_cycle < 0 && tx_cycle == target && trk_cycle == target) aligned = 1;
     if (rx_cycle >= 0) rx_latency = rx_latency + (rx_cycle - target);
     if (aligned) $display("three results aimed at cycle %0d met there", target);
   endtask

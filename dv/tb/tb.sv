@@ -67,6 +67,7 @@ module tb #(
   // top-level nets for latency and the timebase cross-check
   assign probe.sys_time = u_dut.sys_time;
   assign probe.trk_result_valid = u_dut.trk_result_valid;
+  assign probe.tsu_rx_result_valid = u_dut.tsu_rx_result_valid;
   assign probe.trk_result_entry = u_dut.trk_result_entry;
   assign probe.host_cmd_transfer = u_dut.host_cmd_valid & u_dut.rng_cmd_ready;
   assign probe.host_tx_req = u_dut.host_tx_req;
