@@ -13,7 +13,8 @@ PARAMS_n256 := FFT_N=256 CTRL_COUNT=1 ACC_WIDTH=16
 PARAMS_n512 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
 
 TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test'
-CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS)
+CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS) \
+  --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants'
 
 .PHONY: all check accuracy formal mutants lint lint-verilator lint-slang test test-unit test-top elab synth clean
 
@@ -52,9 +53,14 @@ test-top:
 # the range-accuracy target: 1,000 exchanges over ten seeds in parallel
 accuracy:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group accuracy
+	python3 dv/scripts/accuracy.py
 
 formal:
 	bash dv/formal/run.sh
+
+# the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of the tree
+mutants:
+	python3 dv/mutants/run.py --jobs $(JOBS)
 
 elab:
 	$(ELAB) $(RTL_F) sfu_top
