@@ -3,8 +3,9 @@
 
 A mutant is killed when its test fails in simulation: a failed check, an
 assertion or the cycle watchdog. A build error or a wall-clock time-out is
-not a kill. Rows marked waived in the table's test column are reported but
-not run.
+not a kill. A row whose test column starts with "equivalent:" is a mutant
+that cannot change any output; its proof in dv/mutants/equiv is run instead.
+Rows marked waived are reported but not run.
 """
 
 import argparse
@@ -73,7 +74,8 @@ def main():
     if args.units:
         rows = [r for r in rows if r["file"].split("/")[1] in args.units]
     waived = [r for r in rows if r["test"].startswith("waived")]
-    rows = [r for r in rows if not r["test"].startswith("waived")]
+    proofs = [r for r in rows if r["test"].startswith("equivalent")]
+    rows = [r for r in rows if r["test"].startswith(("waived", "equivalent")) is False]
 
     counts = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -81,6 +83,13 @@ def main():
             counts[outcome] = counts.get(outcome, 0) + 1
             print(f"{outcome:14s} {row['id']} {row['file']}:{row['line']} {row['operator']} "
                   f"({row['test']})", flush=True)
+    proved = 0
+    for row in proofs:
+        code = subprocess.run([sys.executable, "dv/mutants/equiv/equiv.py", row["id"]],
+                              capture_output=True, text=True).returncode
+        outcome = "proved" if code == 0 else "proof failed"
+        proved += code == 0
+        print(f"{outcome:14s} {row['id']} {row['file']}:{row['line']} {row['operator']}", flush=True)
     for row in waived:
         print(f"{'waived':14s} {row['id']} {row['file']}:{row['line']} {row['test']}")
 
@@ -88,8 +97,9 @@ def main():
     missed = len(rows) - killed
     print(f"mutants: {killed} killed, {counts.get('survived', 0)} survived, "
           f"{counts.get('did not build', 0)} did not build, {counts.get('time-out', 0)} timed out, "
-          f"{counts.get('line gone', 0)} lines gone, {len(waived)} waived")
-    return 1 if missed else 0
+          f"{counts.get('line gone', 0)} lines gone, {proved} of {len(proofs)} proved equivalent, "
+          f"{len(waived)} waived")
+    return 1 if missed or proved != len(proofs) else 0
 
 
 if __name__ == "__main__":

@@ -113,6 +113,7 @@ module tb_acq;
   real echo_phase;
   bit first_step_seen;
   int loop_steps;
+  int nco_clears;
   int errors;
 
   // drive one pair a cycle through the front-end stand-in
@@ -122,6 +123,7 @@ module tb_acq;
     int  qi;
     int  qq;
     if (acq_nco_clear) begin
+      nco_clears++;
       front_end.clear();
       first_step_seen = 0;
       nco_pending_step.delete();
@@ -344,6 +346,7 @@ module tb_acq;
                            int acc_symbols, int min_acc, int expect_status, int abort_after = -1,
                            int abort_kind = 0, bit hold = 0);
     bit seen;
+    int clears;
     longint b0;
     int guard;
     int jm;
@@ -366,6 +369,7 @@ module tb_acq;
     begin_cycle = cycle;
     if (abort_after >= 0) begin
       repeat (abort_after) @(posedge clk);
+      clears = nco_clears;
       case (abort_kind)
         0: host_rx_reset <= 1'b1;
         1: tsu_rx_suspend <= 1'b1;
@@ -377,6 +381,12 @@ module tb_acq;
       repeat (16) @(posedge clk);
       tsu_rx_suspend <= 1'b0;
       cfg_rx_enable  <= 1'b1;
+      // the new search starts from a cleared NCO
+      repeat (4) @(posedge clk);
+      if (nco_clears == clears) begin
+        $error("%s: no acq_nco_clear when the search restarts", name);
+        errors++;
+      end
     end else begin
       wait_done(longint'(preamble + 1100) * FFT_N / 2, seen);
     end
@@ -490,6 +500,7 @@ module tb_acq;
     end
     cycle = 0;
     errors = 0;
+    nco_clears = 0;
     last_step = 0;
     fe_valid = 1'b0;
     fe_i0 = '0;

@@ -308,6 +308,7 @@ module tb_tsu;
     bit expect_payload;
     bit launch_now;
     bit expect_suspend;
+    bit busy_before;
     int value;
     longint now;
     cycle++;
@@ -401,6 +402,10 @@ module tb_tsu;
       if (check_suspend && (tsu_rx_suspend !== expect_suspend))
         fail($sformatf("tsu_rx_suspend %b", tsu_rx_suspend));
 
+      // A request meets the state at the start of its cycle, so one in the
+      // cycle of an abort, a late end or the payload strobe is refused as busy.
+      busy_before = (m_state != M_IDLE);
+
       // frame progress, abort, late watch
       if (host_tx_abort && (m_state == M_PENDING || m_state == M_ACTIVE)) begin
         expect_tx(RES_TYPE_TX, ST_TX_ABORTED, m_tag, m_launch);
@@ -423,7 +428,7 @@ module tb_tsu;
 
       // requests see the state of their own cycle
       if (host_tx_req) begin
-        if (m_state != M_IDLE) begin
+        if (busy_before) begin
           expect_tx(RES_TYPE_TX, ST_TX_BUSY, host_tx_tag, host_tx_time);
         end else if (tsu_model::interval(host_tx_time, now) < MIN_LEAD) begin
           expect_tx(RES_TYPE_TX, ST_TX_LATE, host_tx_tag, host_tx_time);
@@ -440,6 +445,17 @@ module tb_tsu;
         end
       end
     end
+  end
+
+  // cycle watchdog
+  longint max_cycles = 2_000_000;
+
+  initial begin
+    void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
+    wait (cycle >= max_cycles);
+    fail($sformatf("watchdog: no end after %0d cycles", max_cycles));
+    $display("FAIL tb_tsu FFT_N=%0d: %0d errors", FFT_N, errors);
+    $finish;
   end
 
   // the host refuses a second request within the check window, so the
@@ -740,6 +756,58 @@ module tb_tsu;
     wait_cycles(2);
   endtask
 
+  task automatic test_tx_hold();
+    longint launch;
+    $display("cycle %0d test: busy refusals in the cycle of a frame outcome", cycle);
+    // request in the abort cycle of a pending frame
+    tx_request(launch_at(300, 0, 7), 1, 8'h50);
+    wait_cycles(20);
+    host_tx_abort <= 1'b1;
+    tx_request(launch_at(400, 1, 8), 1, 8'h51);
+    host_tx_abort <= 1'b0;
+    wait_tx_idle();
+    // request in the payload strobe cycle, then one in the cycle after
+    for (int gap = 0; gap < 2; gap++) begin
+      tx_request(launch_at(40, gap, 9), 1, 8'(8'h52 + 2 * gap));
+      @(negedge clk);
+      while (!dac_payload_start) @(negedge clk);
+      repeat (gap) @(negedge clk);
+      host_tx_req  <= 1'b1;
+      host_tx_time <= launch_at(500, 0, 0);
+      host_tx_tag  <= 8'(8'h53 + 2 * gap);
+      @(posedge clk);
+      host_tx_req <= 1'b0;
+      wait_tx_idle();
+    end
+  endtask
+
+  task automatic test_rx_hold();
+    $display("cycle %0d test: error frames next to an abort or a detector result", cycle);
+    // error frame in the cycle before a receive reset aborts the waiting frame
+    expect_rx(RES_TYPE_RX, ST_RX_ABORTED, rx_tag, 0);
+    expect_rx(RES_TYPE_RX, ST_RX_SHORT_PREAMBLE, rx_tag + 8'd1, 0);
+    rx_frame(ST_OK, 40'h12_3456_7800, 70, 64, -3);
+    wait_cycles(40);
+    rx_frame(ST_RX_SHORT_PREAMBLE, 0, 0, 0, 0);
+    host_rx_reset <= 1'b1;
+    @(posedge clk);
+    host_rx_reset <= 1'b0;
+    rx_tag += 8'd2;
+    wait_rx_results();
+    // error frame whose result meets the detector result
+    expect_rx(RES_TYPE_RX, ST_OK, rx_tag, tsu_model::rx_stamp(
+              40'h200, 9, 8, 5, 320, cfg_ant_delay_rx), 24'd320, {tsu_model::drift2(9, 8), 16'd8},
+              1'b1);
+    expect_rx(RES_TYPE_RX, ST_RX_LOST_LOCK, rx_tag + 8'd1, 0);
+    rx_frame(ST_OK, 40'h200, 9, 8, 5);
+    wait_cycles(40);
+    rx_path(1'b1, 320);
+    wait_cycles(1);
+    rx_frame(ST_RX_LOST_LOCK, 0, 0, 0, 0);
+    rx_tag += 8'd2;
+    wait_rx_results();
+  endtask
+
   task automatic test_same_cycle_lookup();
     $display("cycle %0d test: a lookup in the cycle of a buffer write sees the old entry", cycle);
     expect_rx(RES_TYPE_RX, ST_OK, rx_tag, tsu_model::rx_stamp(40'h77, 3, 4, 0, 0, cfg_ant_delay_rx),
@@ -777,6 +845,8 @@ module tb_tsu;
     test_long_preamble();
     test_rx_timestamp();
     test_rx_errors();
+    test_tx_hold();
+    test_rx_hold();
     test_same_cycle_lookup();
 
     wait_cycles(20);

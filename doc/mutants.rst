@@ -1,0 +1,318 @@
+Mutation testing
+================
+
+The mutants are deliberate test bugs. Each one is a single-line fault
+planted in a copy of the RTL to show that some test notices it, and none of
+them is ever applied to the design itself. The table in
+``dv/mutants/mutants.tsv`` lists 30 of them. ``dv/mutants/draw.py`` draws
+the lines at random, half from control logic and half from the datapath,
+and gives each line the first fault operator that fits it.
+``dv/mutants/run.py`` copies the tree under ``build/mutants/<id>/``, applies
+one fault and runs the test named in the table. A mutant is killed when that
+test fails in simulation, through a failed check, an assertion or the
+testbench's cycle watchdog. A build error or a wall-clock time-out does not
+count.
+
+The table was committed before the first run. A row leaves it only when its
+fault does not build or its line is gone, and later draws only add rows. A
+surviving mutant gets a new test or a proof that it cannot change any
+output. At most two rows may be waived without such a proof.
+
+Running the table
+-----------------
+
+The whole table is run with ``make mutants``, which calls::
+
+   python3 dv/mutants/run.py
+
+and one unit's rows with ``--units tsu``, for example. A candidate test can
+be tried on a scratch copy of the table passed with ``--table``. A row whose
+test column starts with ``equivalent:`` is run as its proof in
+``dv/mutants/equiv/`` instead of a simulation, and ``run.py`` counts it as
+proved only when the proof passes. The proofs can also be run alone::
+
+   python3 dv/mutants/equiv/equiv.py m22 m25 m27 m30
+
+No row is waived. The last run of ``make mutants`` gave 26 killed and 4
+proved equivalent.
+
+Mutants
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 22 26 26 8 13
+
+   * - Id
+     - Line
+     - Original
+     - Mutant
+     - Kind
+     - Caught by
+
+   * - m01
+     - ``rtl/acq/sfu_acq_ctrl.v:229``
+     - ``ctrl_restart <= 1'b1;``
+     - ``ctrl_restart <= 1'b0;``
+     - control
+     - ``acq_n256``
+
+   * - m02
+     - ``rtl/host/sfu_host_readout.v:211``
+     - ``assign host_rdo_send_header = host_rdo_source_ready & host_rdo_valid & host_rdo_header;``
+     - ``assign host_rdo_send_header = host_rdo_source_ready | host_rdo_valid & host_rdo_header;``
+     - control
+     - ``host_unit``
+
+   * - m03
+     - ``rtl/host/sfu_host_readout.v:204``
+     - ``~host_rdo_request;``
+     - ``host_rdo_request;``
+     - control
+     - ``host_unit``
+
+   * - m04
+     - ``rtl/tsu/sfu_tsu.v:709``
+     - ``end else if (!tsu_rx_finish_s2 && !tsu_rx_abort) begin``
+     - ``end else if (!tsu_rx_finish_s2 || !tsu_rx_abort) begin``
+     - control
+     - ``tsu_unit_256``
+
+   * - m05
+     - ``rtl/rng/sfu_rng.v:460``
+     - ``if (rng_accept && rng_accept_ptr == k) begin``
+     - ``if (rng_accept && rng_accept_ptr != k) begin``
+     - control
+     - ``rngtrk_unit_8``
+
+   * - m06
+     - ``rtl/host/sfu_host_apb.v:630``
+     - ``host_code_commit <= host_apb_commit_write & host_apb_hit_code_commit;``
+     - ``host_code_commit <= host_apb_commit_write | host_apb_hit_code_commit;``
+     - control
+     - ``host_unit``
+
+   * - m07
+     - ``rtl/host/sfu_host_readout.v:151``
+     - ``assign host_readout_busy = host_rdo_active_needs_memory | host_rdo_next_needs_memory |``
+     - ``assign host_readout_busy = host_rdo_active_needs_memory & host_rdo_next_needs_memory |``
+     - control
+     - ``host_unit``
+
+   * - m08
+     - ``rtl/tsu/sfu_tsu.v:498``
+     - ``end else if (!tsu_tx_event) begin``
+     - ``end else if (tsu_tx_event) begin``
+     - control
+     - ``tsu_unit_256``
+
+   * - m09
+     - ``rtl/host/sfu_host_apb.v:283``
+     - ``assign host_apb_hit_tx_time_hi = (host_apb_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
+     - ``assign host_apb_hit_tx_time_hi = (host_apb_word != REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
+     - control
+     - ``host_unit``
+
+   * - m10
+     - ``rtl/rng/sfu_rng_div.v:96``
+     - ``if (div_step == 0) begin``
+     - ``if (div_step != 0) begin``
+     - control
+     - ``rngtrk_unit_8``
+
+   * - m11
+     - ``rtl/tsu/sfu_tsu.v:496``
+     - ``tsu_tx_hold_valid <= 1'b1;``
+     - ``tsu_tx_hold_valid <= 1'b0;``
+     - control
+     - ``tsu_unit_256``
+
+   * - m12
+     - ``rtl/host/sfu_host_fifo.v:212``
+     - ``assign host_fifo_level = {{(8 - LEVEL_W) {1'b0}}, host_fifo_count};``
+     - ``assign host_fifo_level = {{(8 - LEVEL_W) {1'b1}}, host_fifo_count};``
+     - control
+     - ``host_unit``
+
+   * - m13
+     - ``rtl/acq/sfu_acq_grid.v:181``
+     - ``if (residual_s1 > HALF_SAMPLE) begin``
+     - ``if (residual_s1 >= HALF_SAMPLE) begin``
+     - control
+     - ``acq_grid_n256``
+
+   * - m14
+     - ``rtl/host/sfu_host_readout.v:175``
+     - ``assign host_rdo_truncated = host_rdo_cut_active | host_rdo_cut_next |``
+     - ``assign host_rdo_truncated = host_rdo_cut_active & host_rdo_cut_next |``
+     - control
+     - ``host_unit``
+
+   * - m15
+     - ``rtl/acq/sfu_acq_grid.v:128``
+     - ``counting <= 1'b0;``
+     - ``counting <= 1'b1;``
+     - control
+     - ``acq_n256``
+
+   * - m16
+     - ``rtl/tsu/sfu_tsu.v:289``
+     - ``{1'b0, tsu_now_cycle[CYCLE_LO_W-1:0]};``
+     - ``{1'b1, tsu_now_cycle[CYCLE_LO_W-1:0]};``
+     - data
+     - ``tsu_unit_256``
+
+   * - m17
+     - ``rtl/fpd/sfu_fpd_interp_core.v:518``
+     - ``interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b1;``
+     - ``interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b0;``
+     - data
+     - ``fpd_interp_unit``
+
+   * - m18
+     - ``rtl/fpd/sfu_fpd_interp_core.v:438``
+     - ``interp_searched <= 1'b0;``
+     - ``interp_searched <= 1'b1;``
+     - data
+     - ``fpd_interp_unit``
+
+   * - m19
+     - ``rtl/acq/sfu_acq_ctrl.v:199``
+     - ``acq_nco_clear <= 1'b0;``
+     - ``acq_nco_clear <= 1'b1;``
+     - data
+     - ``acq_n512``
+
+   * - m20
+     - ``rtl/tsu/sfu_tsu.v:560``
+     - ``assign tsu_rx_drift2_next = {{(DRIFT2_W - SYM_COUNT_W - 1) {1'b0}}, acq_marker_symbol, 1'b0} -``
+     - ``assign tsu_rx_drift2_next = {{(DRIFT2_W - SYM_COUNT_W - 1) {1'b1}}, acq_marker_symbol, 1'b0} -``
+     - data
+     - ``tsu_unit_256``
+
+   * - m21
+     - ``rtl/tsu/sfu_tsu.v:631``
+     - ``tsu_rx_path_seen <= 1'b1;``
+     - ``tsu_rx_path_seen <= 1'b0;``
+     - data
+     - ``tsu_unit_256``
+
+   * - m22
+     - ``rtl/fpd/sfu_fpd_interp_core.v:404``
+     - ``interp_edge_wait <= 1'b0;``
+     - ``interp_edge_wait <= 1'b1;``
+     - data
+     - proved equivalent
+
+   * - m23
+     - ``rtl/rng/sfu_rng_mac.v:106``
+     - ``assign digit_a = (i == DIGITS_A - 1) ? a_ext[A_BASE+i*DIGIT_W+:DIGIT_W+1] :``
+     - ``assign digit_a = (i != DIGITS_A - 1) ? a_ext[A_BASE+i*DIGIT_W+:DIGIT_W+1] :``
+     - data
+     - ``rngtrk_unit_8``
+
+   * - m24
+     - ``rtl/trk/sfu_trk_loop.v:190``
+     - ``{{(TRK_E_SUM_W - 2 * RANGE_W) {~loop_r_s[1][RANGE_W-1]}}, ~loop_r_s[1], {RANGE_W{1'b1}}},``
+     - ``{{(TRK_E_SUM_W - 2 * RANGE_W) {~loop_r_s[1][RANGE_W-1]}}, ~loop_r_s[1], {RANGE_W{1'b0}}},``
+     - data
+     - ``rngtrk_unit_8``
+
+   * - m25
+     - ``rtl/acq/sfu_acq_ctrl.v:174``
+     - ``marker_seen <= 1'b0;``
+     - ``marker_seen <= 1'b1;``
+     - data
+     - proved equivalent
+
+   * - m26
+     - ``rtl/acq/sfu_acq_ctrl.v:231``
+     - ``acq_nco_clear <= 1'b1;``
+     - ``acq_nco_clear <= 1'b0;``
+     - data
+     - ``acq_n256``
+
+   * - m27
+     - ``rtl/host/sfu_host_readout.v:340``
+     - ``m_axis_tlast <= 1'b0;``
+     - ``m_axis_tlast <= 1'b1;``
+     - data
+     - proved equivalent
+
+   * - m28
+     - ``rtl/tsu/sfu_tsu_div.v:63``
+     - ``assign tsu_div_fits = (tsu_div_trial >= {1'b0, tsu_div_divisor});``
+     - ``assign tsu_div_fits = (tsu_div_trial > {1'b0, tsu_div_divisor});``
+     - data
+     - ``tsu_unit_256``
+
+   * - m30
+     - ``rtl/fpd/sfu_fpd.v:122``
+     - ``fpd_first_read <= 1'b0;``
+     - ``fpd_first_read <= 1'b1;``
+     - data
+     - proved equivalent
+
+   * - m31
+     - ``rtl/tsu/sfu_tsu_buffers.v:140``
+     - ``tsu_lookup_tx3_hit <= tsu_txbuf_valid[rng_lookup_tx3_tag[TAG_INDEX_W-1:0]] &&``
+     - ``tsu_lookup_tx3_hit <= tsu_txbuf_valid[rng_lookup_tx3_tag[TAG_INDEX_W-1:0]] ||``
+     - control
+     - ``tsu_unit_256``
+
+Added tests
+-----------
+
+Four survivors led to new checks:
+
+* The TSU testbench has a cycle watchdog (2,000,000 cycles, ``+MAX_CYCLES``
+  overrides it), so a hang such as m21's ends as a failure in simulation.
+* The TSU testbench sends a TX request in the cycle of an abort and in the
+  cycle of the payload strobe. Both must be refused as busy, and the busy
+  result must follow the frame's own result one cycle later from the hold
+  register (m08, m11). Its model now takes a request against the state at
+  the start of the cycle, as the TSU document describes. It also ends an
+  error frame in the cycle before a receive reset and in the cycle before a
+  detector result, so the error result must wait in the hold register
+  (m04).
+* The acquisition testbench checks that ``acq_nco_clear`` pulses when the
+  search restarts after an abort by receive reset, suspension or disable
+  (m26).
+* A new testbench of the read grid (``dv/unit/acq/tb_acq_grid.sv``, runs
+  ``acq_grid_n256`` and ``acq_grid_n1024``) drives the carrier step and the
+  drift ratio directly and checks Kused, the slip sum and the number of
+  drops and repeats against the slip rule. A drift of exactly 2^17 puts the
+  residual on ±2^23 at symbol 64, where the rule slips only one symbol
+  later (m13). The acquisition testbench cannot reach such a tie, because
+  its steps come from a noisy carrier estimate.
+
+m19 is caught by the existing run ``acq_n512``, and m31, drawn in place of
+the trk row that did not build, by ``tsu_unit_256``.
+
+Proved equivalent
+-----------------
+
+Each of these faults changes only the value a register takes in reset.
+Such a fault cannot reach an output when every read of the register comes
+after a write since reset. The property file of each row adds a flag that is
+set where the RTL writes the register and asserts that the flag is set
+wherever the register is read. The proof runs on the original module with
+reset held in the first cycle, and the flag makes the property inductive. A
+deliberately false variant of the m22 and m25 properties fails, so the
+proofs are not vacuous.
+
+* m22: ``interp_edge_wait`` is read only together with ``interp_mag_valid``.
+  Every ``interp_mag_valid`` comes down the reset valid pipeline from an
+  ``interp_valid_s3``, which sets the register.
+* m25: ``marker_seen`` is read only in the estimate and accumulate states
+  (``ctrl_track``, the timeout and lost-lock terms and the marker branch).
+  The only way into the estimate state is the detection branch of the
+  search state, which clears it.
+* m27: ``m_axis_tlast`` is only an output. It is written in every cycle in
+  which the stream register can load, which is the only time
+  ``m_axis_tvalid`` can rise, so it is defined whenever ``m_axis_tvalid`` is
+  high. AXI4-Stream ignores ``tlast`` while ``tvalid`` is low, and the
+  interface specification requires only ``m_axis_tvalid`` to be low in
+  reset. This row is equivalent at the stream port, not bit for bit.
+* m30: ``fpd_first_read`` is read only in the search state, which is
+  entered only from the threshold branch that sets it.
