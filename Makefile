@@ -14,9 +14,10 @@ PARAMS_n512 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
 
 TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test'
 CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS) \
-  --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants'
+  --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants' \
+  --step coverage='$(MAKE) -s coverage'
 
-.PHONY: all check accuracy formal mutants lint lint-verilator lint-slang test test-unit test-top elab synth clean
+.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang test test-unit test-top elab synth clean
 
 all: lint elab test
 
@@ -57,6 +58,10 @@ accuracy:
 
 formal:
 	bash dv/formal/run.sh
+
+# line and branch coverage of rtl/ in a second simulator
+coverage:
+	python3 dv/scripts/coverage.py --jobs $(JOBS)
 
 # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of the tree
 mutants:
