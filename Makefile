@@ -67,8 +67,13 @@ coverage:
 mutants:
 	python3 dv/mutants/run.py --jobs $(JOBS)
 
+define elab_one
+	$(ELAB) $(RTL_F) sfu_top $(PARAMS_$(1))
+
+endef
+
 elab:
-	$(ELAB) $(RTL_F) sfu_top
+	$(foreach b,$(BUILDS),$(call elab_one,$(b)))
 
 synth:
 	$(SYNTH) $(BUILD)/synth
