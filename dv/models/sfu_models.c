@@ -750,3 +750,23 @@ int sfu_model_clip_count(void) { return (int)clip_count; }
 void sfu_model_signal(double t_phys, double *re, double *im) {
   channel_signal(t_phys, re, im);
 }
+
+/* mean ADC code of a value under Gaussian noise of deviation sigma, with clipping */
+double sfu_model_adc_mean(double value, double sigma) {
+  double mean = 0.0;
+  double spread;
+  int code;
+
+  if (sigma <= 0.0) {
+    code = (int)lround(value);
+    return code > 127 ? 127.0 : code < -128 ? -128.0 : (double)code;
+  }
+  spread = sigma * sqrt(2.0);
+  for (code = -128; code <= 127; code++) {
+    double low = code == -128 ? -INFINITY : code - 0.5;
+    double high = code == 127 ? INFINITY : code + 0.5;
+    double weight = 0.5 * (erfc((low - value) / spread) - erfc((high - value) / spread));
+    mean += code * weight;
+  }
+  return mean;
+}

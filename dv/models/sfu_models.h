@@ -42,6 +42,7 @@ double sfu_model_noise_power(void);
 double sfu_model_signal_power(void);
 int sfu_model_clip_count(void);
 void sfu_model_signal(double t_phys, double *re, double *im);
+double sfu_model_adc_mean(double value, double sigma);
 
 /* check result codes */
 #define SFU_SHAPER_OK 0

@@ -80,3 +80,7 @@ import "DPI-C" function void sfu_model_signal(
   output real re,
   output real im
 );
+import "DPI-C" function real sfu_model_adc_mean(
+  input real value,
+  input real sigma
+);

@@ -15,6 +15,7 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
   sfu_test_async_reset async_reset;
   sfu_test_code_guard code_guard;
   sfu_test_fifo_corners fifo_corners;
+  sfu_test_cir_model cir_model;
   sfu_test_rx_latency rx_latency;
   sfu_test_predict_latency predict_latency;
   sfu_test_tx_exact tx_exact;
@@ -106,6 +107,10 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
     "fifo_corners": begin
       fifo_corners = new(env);
       return fifo_corners;
+    end
+    "cir_model": begin
+      cir_model = new(env);
+      return cir_model;
     end
     default: return null;
   endcase
