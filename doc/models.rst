@@ -187,6 +187,8 @@ Function                           Arguments and effect
 ``sfu_model_clip_count``           I and Q codes clipped since ``sfu_model_init``.
 ``sfu_model_signal``               ``t_phys`` (real), then outputs ``re, im``. Noiseless
                                    baseband before the ADC.
+``sfu_model_adc_mean``             ``value, sigma``. Mean ADC code of one component of
+                                   ``value`` under Gaussian noise of ``sigma``, clipped.
 =================================  =====================================================
 
 ``sfu_model_init`` restores these defaults.

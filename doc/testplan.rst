@@ -195,6 +195,15 @@ Tests
    * - ``interleaved``
      - Polls, replies and finals of two controllers interleaved on
        back-to-back frames, with opposite and with equal clock offsets.
+   * - ``cir_model``
+     - At 0 ppm with DC removal off, a single-path frame and a two-path
+       frame are read back on the stream under random ``tready``. The
+       expected CIR is built from the channel model's mean ADC codes over
+       one symbol at T(b0), which the RX result gives through T_rx, p, 2D
+       and Kused, times Kused and the front-end gain, correlated with the
+       zero-stuffed code. The streamed samples times 2^(E + 8) must match it
+       after one complex gain within 1 % of unity and with at least 30 dB
+       SQNR (bit for bit with the noise off), with the peak at p.
 
 Interface checks
 ----------------
