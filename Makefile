@@ -6,11 +6,17 @@ RTL_F := rtl/sfu.f
 BUILD := build
 JOBS ?= $(shell nproc)
 
-# shipped build and the swept builds that lint and elaboration cover
-BUILDS := default n256 n512
+# shipped build and the builds of the top-level sweep, which lint and
+# elaboration cover
+BUILDS := default n256 n256_c2 n256_c3 n256_c5 n256_c8 n512 n512_c4
 PARAMS_default :=
 PARAMS_n256 := FFT_N=256 CTRL_COUNT=1 ACC_WIDTH=16
-PARAMS_n512 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
+PARAMS_n256_c2 := FFT_N=256 CTRL_COUNT=2 ACC_WIDTH=18
+PARAMS_n256_c3 := FFT_N=256 CTRL_COUNT=3 ACC_WIDTH=20
+PARAMS_n256_c5 := FFT_N=256 CTRL_COUNT=5 ACC_WIDTH=16
+PARAMS_n256_c8 := FFT_N=256 CTRL_COUNT=8 ACC_WIDTH=18
+PARAMS_n512 := FFT_N=512
+PARAMS_n512_c4 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
 
 TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test'
 CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS) \

@@ -24,8 +24,8 @@ VERILATOR_FLAGS = [
     # The runs are short, so a light optimization level saves more in the build than it costs.
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
-# Top-level parameter sets built unless --all is given: the three swept by lint and
-# the two that most tests use. Each top-level build takes minutes, and the other sets
+# Top-level parameter sets built unless --all is given: the default, two of the
+# builds that lint sweeps, and the two that most tests use. Each top-level build takes minutes, and the other sets
 # added no covered point when every run was measured.
 TOP_SETS = [
     (),
