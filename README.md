@@ -80,8 +80,8 @@ top-level run, and closes with `N passed, N failed`. The CI entry
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and two swept builds |
-| `make elab` | synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the default build and the seven builds of the top-level sweep |
+| `make elab` | synthesis reads the whole design of each of those builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | the unit and top-level runs of `dv/tests.txt`, in parallel |
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
 | `make formal` | the engine's bank-conflict and pass-order proofs |
