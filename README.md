@@ -139,7 +139,8 @@ memory and the code spectrum, and one one-port RAM for the delay buffer).
   top-level bench.
 - The tracker holds a rate-gain divider in each of its 12 command slots,
   about 42,000 cells, to take a command every ten cycles. A pipelined
-  divider would be smaller.
+  divider would be smaller. The ranging unit's slots repeat the same slot
+  and divider control, which one shared module could serve.
 - Two cover points are not hit by the top-level runs: a launch of 64 or
   more preamble symbols, and a RANGE result with `RNG_DENOM`, which needs
   four zero intervals and is covered only in the ranging unit's test.
