@@ -103,7 +103,7 @@ accumulator) unless a size is given.
 |---|---|---|---|
 | RMS range error, 1,000 exchanges, 10 dB per-sample SNR, 64 accumulated symbols, ±20 ppm, first path 6 dB below an echo 2 ns later | ≤ 5 cm | 1.14 cm | `make accuracy` |
 | Correlation engine, end of accumulation to last CIR write | ≤ 1,600 cycles | 1,417 cycles | `make test` (`fft_unit_1024`) |
-| CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 256 to 1,024 | ≥ 45 dB SQNR | ≥ 61.9 dB | `make test` (`fft_unit_256`, `_512`, `_1024`) |
+| CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 256 to 1,024 | ≥ 45 dB SQNR | ≥ 61.8 dB | `make test` (`fft_unit_*`, `fft_channel_*`) |
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,243 cycles (643 at N = 256, 1,156 at 512) | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
 | Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 170 cycles | `make test` (`predict_latency_*`) |
@@ -134,9 +134,9 @@ memory and the code spectrum, and one one-port RAM for the delay buffer).
 - The pass-order proofs of the correlation engine are bounded (491 to
   1,045 cycles on scripted frames, 64 or 100 cycles with free inputs); only
   the bank-conflict proof is unbounded.
-- The engine's own testbench takes its accumulated symbols from its Python
-  generator (paths, noise and counts), not from the C channel model of the
-  top-level bench.
+- The engine's testbench runs on symbols accumulated from the channel
+  model at N = 256 and 1,024 only, and none of those cases saturates the
+  accumulator.
 - The tracker holds a rate-gain divider in each of its 12 command slots,
   about 42,000 cells, to take a command every ten cycles. A pipelined
   divider would be smaller. The ranging unit's slots repeat the same slot
