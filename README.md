@@ -74,9 +74,10 @@ The specification of the ports and registers is `doc/interface.rst`, and
 ## Building and testing
 
 The test command is `make check`, which runs lint, the elaboration check,
-the register-header check, the model self-test and every unit and
-top-level run, and closes with `N passed, N failed`. The CI entry
-`.ci/run` installs what is missing and calls it.
+the register-header check, the model self-test, the formal proofs, the
+mutants, coverage and every unit and top-level run, and closes with
+`N passed, N failed`. The CI entry `.ci/run` installs what is missing and
+calls it.
 
 | Target | What it runs |
 |---|---|
@@ -89,8 +90,7 @@ top-level run, and closes with `N passed, N failed`. The CI entry
 | `make coverage` | line and branch coverage of `rtl/` with Verilator |
 | `make synth` | synthesis of the default build at the slow corner |
 
-`make check` runs `lint`, `elab`, `formal`, `mutants`, `coverage` and
-`test`. `make accuracy` and `make synth` run outside it. Every tool that is
+`make accuracy` and `make synth` run outside `make check`. Every tool that is
 not an open one is called from `tools/`, whose `README.rst` names the tool
 and version of each step.
 
