@@ -141,9 +141,9 @@ module sfu_host_readout #(
   endfunction
 
   // memory ownership
-  // A busy engine means it already owns the memory, for example when it
-  // started between the detector's release and the RX result, so we cut
-  // the packet as for a request.
+  // A busy engine means it already owns the memory, so we cut the packet as
+  // for a request. The hand-over claim below keeps this from happening,
+  // except when capture is switched on after the detector has finished.
   assign host_rdo_request = fft_mem_request | fft_busy | host_rx_reset;
   assign host_rdo_active_needs_memory = host_rdo_valid & ~host_rdo_trunc &
       (~host_rdo_reads_done | host_rdo_read_s1 | host_rdo_read_s2);
