@@ -75,7 +75,7 @@ def main():
         rows = [r for r in rows if r["file"].split("/")[1] in args.units]
     waived = [r for r in rows if r["test"].startswith("waived")]
     proofs = [r for r in rows if r["test"].startswith("equivalent")]
-    rows = [r for r in rows if r["test"].startswith(("waived", "equivalent")) is False]
+    rows = [r for r in rows if not r["test"].startswith(("waived", "equivalent"))]
 
     counts = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
