@@ -137,6 +137,7 @@ module sfu_top #(
   wire [TIME_W-1:0] acq_b0_time;
   wire [SYM_COUNT_W-1:0] acq_marker_symbol;
   wire [SLIP_SUM_W-1:0] acq_slip_sum;
+  wire acq_acc_sat;
 
   // correlation engine
   wire fft_acc_rd_en;
@@ -280,6 +281,7 @@ module sfu_top #(
       .acq_slip_sum(acq_slip_sum),
       .acq_acc_ready(acq_acc_ready),
       .acq_acc_count(acq_acc_count),
+      .acq_acc_sat(acq_acc_sat),
       .fft_acc_rd_en(fft_acc_rd_en),
       .fft_acc_rd_addr(fft_acc_rd_addr),
       .acq_acc_rd_data(acq_acc_rd_data),
@@ -359,6 +361,7 @@ module sfu_top #(
       .acq_b0_time(acq_b0_time),
       .acq_marker_symbol(acq_marker_symbol),
       .acq_acc_count(acq_acc_count),
+      .acq_acc_sat(acq_acc_sat),
       .acq_slip_sum(acq_slip_sum),
       .fpd_done(fpd_done),
       .fpd_found(fpd_found),

@@ -41,6 +41,7 @@ module sfu_acq #(
     acq_slip_sum,
     acq_acc_ready,
     acq_acc_count,
+    acq_acc_sat,
     fft_acc_rd_en,
     fft_acc_rd_addr,
     acq_acc_rd_data,
@@ -86,6 +87,7 @@ module sfu_acq #(
   output wire [SLIP_SUM_W-1:0] acq_slip_sum;
   output wire acq_acc_ready;
   output wire [SYM_COUNT_W-1:0] acq_acc_count;
+  output wire acq_acc_sat;
   input wire fft_acc_rd_en;
   input wire [BANKS*BANK_AW-1:0] fft_acc_rd_addr;
   output wire [BANKS*ACC_WORD_W-1:0] acq_acc_rd_data;
@@ -315,7 +317,8 @@ module sfu_acq #(
       .acq_acc_rd_data(acq_acc_rd_data),
       .acc_bank_rd(acc_bank_rd),
       .acc_bank_wr(acc_bank_wr),
-      .acc_pending(acc_pending)
+      .acc_pending(acc_pending),
+      .acc_sat(acq_acc_sat)
   );
 
   // frame control

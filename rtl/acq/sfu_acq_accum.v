@@ -23,7 +23,8 @@ module sfu_acq_accum #(
     acq_acc_rd_data,
     acc_bank_rd,
     acc_bank_wr,
-    acc_pending
+    acc_pending,
+    acc_sat
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -48,6 +49,7 @@ module sfu_acq_accum #(
   output wire [BANKS-1:0] acc_bank_rd;
   output wire [BANKS-1:0] acc_bank_wr;
   output wire acc_pending;
+  output reg acc_sat;
 
   localparam DIGITS = (LOG2N + 3) / 4;
   localparam signed [ACC_WIDTH-1:0] ACC_MAX = {1'b0, {(ACC_WIDTH - 1) {1'b1}}};
@@ -80,6 +82,17 @@ module sfu_acq_accum #(
       end else begin
         sat_add = wide[ACC_WIDTH-1:0];
       end
+    end
+  endfunction
+
+  function overflows;
+    input [ACC_WIDTH-1:0] total;
+    input [SAMPLE_W-1:0] sample;
+    reg signed [ACC_WIDTH:0] wide;
+    begin
+      wide = $signed({total[ACC_WIDTH-1], total}) +
+          $signed({{(ACC_WIDTH + 1 - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample});
+      overflows = wide[ACC_WIDTH] != wide[ACC_WIDTH-1];
     end
   endfunction
 
@@ -163,6 +176,24 @@ module sfu_acq_accum #(
         sat_add(odd_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[3*SAMPLE_W+:SAMPLE_W]),
         sat_add(odd_old[0+:ACC_WIDTH], samples_s2[2*SAMPLE_W+:SAMPLE_W])
       };
+    end
+  end
+
+  // sticky saturation of the frame
+  // The first symbol only writes, so it clears the flag and no later symbol
+  // of the frame can. The flag holds until the next frame's first symbol.
+  wire sat_s2 = overflows(even_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[SAMPLE_W+:SAMPLE_W]) ||
+      overflows(even_old[0+:ACC_WIDTH], samples_s2[0+:SAMPLE_W]) ||
+      overflows(odd_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[3*SAMPLE_W+:SAMPLE_W]) ||
+      overflows(odd_old[0+:ACC_WIDTH], samples_s2[2*SAMPLE_W+:SAMPLE_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_sat <= 1'b0;
+    end else if (en_s2 && first_s2) begin
+      acc_sat <= 1'b0;
+    end else if (en_s2 && sat_s2) begin
+      acc_sat <= 1'b1;
     end
   end
 

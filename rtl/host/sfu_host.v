@@ -279,6 +279,7 @@ module sfu_host #(
       .tsu_rx_result_status(tsu_rx_result_entry[ENTRY_STATUS_LSB+:RES_STATUS_W]),
       .fft_cir_scale(fft_cir_scale),
       .fft_cir_sat(fft_cir_sat),
+      .tsu_rx_result_acc_sat(tsu_rx_result_entry[ENTRY_ACC_SAT_BIT]),
       .fft_mem_request(fft_mem_request),
       .fft_busy(fft_busy),
       .fpd_busy(fpd_busy),

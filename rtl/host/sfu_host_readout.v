@@ -23,6 +23,7 @@ module sfu_host_readout #(
     input wire [3:0] tsu_rx_result_status,
     input wire [4:0] fft_cir_scale,
     input wire fft_cir_sat,
+    input wire tsu_rx_result_acc_sat,
 
     // memory
     input wire fft_mem_request,
@@ -73,6 +74,7 @@ module sfu_host_readout #(
   reg [RES_STATUS_W-1:0] host_rdo_next_status;
   reg [CIR_SCALE_W-1:0] host_rdo_next_scale;
   reg host_rdo_next_sat;
+  reg host_rdo_next_acc_sat;
 
   // active packet
   reg host_rdo_claim;
@@ -85,6 +87,7 @@ module sfu_host_readout #(
   reg [RES_STATUS_W-1:0] host_rdo_status;
   reg [CIR_SCALE_W-1:0] host_rdo_scale;
   reg host_rdo_sat;
+  reg host_rdo_acc_sat;
 
   // reads in flight and beat buffer
   reg host_rdo_read_s1;
@@ -183,6 +186,7 @@ module sfu_host_readout #(
       host_rdo_next_status <= {RES_STATUS_W{1'b0}};
       host_rdo_next_scale <= {CIR_SCALE_W{1'b0}};
       host_rdo_next_sat <= 1'b0;
+      host_rdo_next_acc_sat <= 1'b0;
     end else if (host_rdo_next_load) begin
       host_rdo_next_valid <= 1'b1;
       host_rdo_next_trunc <= host_rdo_request;
@@ -190,6 +194,7 @@ module sfu_host_readout #(
       host_rdo_next_status <= tsu_rx_result_status;
       host_rdo_next_scale <= fft_cir_scale;
       host_rdo_next_sat <= fft_cir_sat;
+      host_rdo_next_acc_sat <= tsu_rx_result_acc_sat;
     end else if (host_rdo_promote) begin
       host_rdo_next_valid <= 1'b0;
       host_rdo_next_trunc <= 1'b0;
@@ -225,7 +230,7 @@ module sfu_host_readout #(
       host_rdo_skid_replace;
 
   assign host_rdo_header_data = {
-    16'd0, HEADER_N, 7'd0, host_rdo_sat, 3'd0, host_rdo_scale, 4'd0, host_rdo_status, host_rdo_tag
+    16'd0, HEADER_N, 6'd0, host_rdo_acc_sat, host_rdo_sat, 3'd0, host_rdo_scale, 4'd0, host_rdo_status, host_rdo_tag
   };
 
   always @(*) begin
@@ -267,6 +272,7 @@ module sfu_host_readout #(
       host_rdo_status <= {RES_STATUS_W{1'b0}};
       host_rdo_scale <= {CIR_SCALE_W{1'b0}};
       host_rdo_sat <= 1'b0;
+      host_rdo_acc_sat <= 1'b0;
     end else if (host_rdo_promote) begin
       host_rdo_valid <= 1'b1;
       host_rdo_header <= 1'b1;
@@ -277,6 +283,7 @@ module sfu_host_readout #(
       host_rdo_status <= host_rdo_next_status;
       host_rdo_scale <= host_rdo_next_scale;
       host_rdo_sat <= host_rdo_next_sat;
+      host_rdo_acc_sat <= host_rdo_next_acc_sat;
     end else begin
       if (host_rdo_send_header) begin
         host_rdo_header <= 1'b0;

@@ -85,6 +85,7 @@ localparam ENTRY_TYPE_LSB = 0;
 localparam ENTRY_STATUS_LSB = 4;
 localparam ENTRY_TAG_LSB = 8;
 localparam ENTRY_CTRL_LSB = 16;
+localparam ENTRY_ACC_SAT_BIT = 19;
 localparam ENTRY_TIME_LSB = 32;
 localparam ENTRY_VALUE24_LSB = 72;
 localparam ENTRY_VALUE32_LSB = 96;

@@ -34,6 +34,7 @@ module sfu_tsu #(
     acq_b0_time,
     acq_marker_symbol,
     acq_acc_count,
+    acq_acc_sat,
     acq_slip_sum,
 
     fpd_done,
@@ -106,6 +107,7 @@ module sfu_tsu #(
   input wire [TIME_W-1:0] acq_b0_time;
   input wire [SYM_COUNT_W-1:0] acq_marker_symbol;
   input wire [SYM_COUNT_W-1:0] acq_acc_count;
+  input wire acq_acc_sat;
   input wire [SLIP_SUM_W-1:0] acq_slip_sum;
 
   input wire fpd_done;
@@ -518,6 +520,7 @@ module sfu_tsu #(
   reg tsu_rx_path_found;
   reg [POS_W-1:0] tsu_rx_path;
   reg [DRIFT2_W-1:0] tsu_rx_drift2;
+  reg tsu_rx_acc_sat;
 
   wire tsu_rx_frame_ok;
   wire tsu_rx_frame_error;
@@ -577,6 +580,7 @@ module sfu_tsu #(
       tsu_rx_b0_time <= {TIME_W{1'b0}};
       tsu_rx_marker <= {SYM_COUNT_W{1'b0}};
       tsu_rx_count <= {SYM_COUNT_W{1'b0}};
+      tsu_rx_acc_sat <= 1'b0;
       tsu_rx_ant_delay <= {ANT_DELAY_W{1'b0}};
       tsu_rx_drift2 <= {DRIFT2_W{1'b0}};
       tsu_rx_base_ready <= 1'b0;
@@ -605,6 +609,7 @@ module sfu_tsu #(
         tsu_rx_b0_time <= acq_b0_time;
         tsu_rx_marker <= acq_marker_symbol;
         tsu_rx_count <= acq_acc_count;
+        tsu_rx_acc_sat <= acq_acc_sat;
         tsu_rx_ant_delay <= cfg_ant_delay_rx;
         tsu_rx_drift2 <= tsu_rx_drift2_next;
         tsu_rx_base_ready <= 1'b0;
@@ -657,9 +662,11 @@ module sfu_tsu #(
   wire [ENTRY_W-1:0] tsu_rx_no_path_entry;
   wire [ENTRY_W-1:0] tsu_rx_abort_entry;
   wire [ENTRY_W-1:0] tsu_rx_hold_entry;
+  wire [ENTRY_W-1:0] tsu_rx_acc_sat_field;
   assign tsu_rx_good = tsu_rx_finish_s2 && tsu_rx_path_found;
   assign tsu_rx_hold_status_next = (acq_frame_status == ST_OK) ? ST_RX_ABORTED : acq_frame_status;
-  assign tsu_rx_good_entry = tsu_entry(
+  assign tsu_rx_acc_sat_field = {{(ENTRY_W - 1) {1'b0}}, tsu_rx_acc_sat} << ENTRY_ACC_SAT_BIT;
+  assign tsu_rx_good_entry = tsu_rx_acc_sat_field | tsu_entry(
       RES_TYPE_RX,
       ST_OK,
       tsu_rx_frame_tag,
@@ -671,7 +678,7 @@ module sfu_tsu #(
         tsu_rx_drift2, {(16 - SYM_COUNT_W) {1'b0}}, tsu_rx_count
       }
   );
-  assign tsu_rx_no_path_entry = tsu_entry(
+  assign tsu_rx_no_path_entry = tsu_rx_acc_sat_field | tsu_entry(
       RES_TYPE_RX, ST_RX_NO_PATH, tsu_rx_frame_tag, {TIME_W{1'b0}}, 24'd0, 32'd0
   );
   assign tsu_rx_abort_entry = tsu_entry(

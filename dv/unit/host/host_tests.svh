@@ -689,6 +689,8 @@ task automatic start_packet(int unsigned seed, logic [7:0] tag, logic [3:0] stat
   entry[3:0] = 4'd1;
   entry[7:4] = status;
   entry[15:8] = tag;
+  // accumulator saturation flag, odd seeds set it
+  entry[19] = seed[0];
   frame_seed = seed;
   fft_cir_scale = scale;
   fft_cir_sat = sat;

@@ -662,6 +662,7 @@ module tb_host;
     header[11:8] = status;
     header[20:16] = scale;
     header[24] = sat;
+    header[25] = seed[0];
     header[47:32] = FFT_N;
     check_equal("header", beat.data, header);
     check_equal("header tuser", beat.user, 2'b01);

@@ -128,6 +128,7 @@ module tb_tsu;
   logic [TIME_W-1:0] acq_b0_time = '0;
   logic [SYM_COUNT_W-1:0] acq_marker_symbol = '0;
   logic [SYM_COUNT_W-1:0] acq_acc_count = '0;
+  logic acq_acc_sat = 1'b0;
   logic [SLIP_SUM_W-1:0] acq_slip_sum = '0;
   logic fpd_done = 1'b0;
   logic fpd_found = 1'b0;
@@ -183,6 +184,7 @@ module tb_tsu;
       .acq_b0_time(acq_b0_time),
       .acq_marker_symbol(acq_marker_symbol),
       .acq_acc_count(acq_acc_count),
+      .acq_acc_sat(acq_acc_sat),
       .acq_slip_sum(acq_slip_sum),
       .fpd_done(fpd_done),
       .fpd_found(fpd_found),
@@ -522,6 +524,7 @@ module tb_tsu;
     acq_b0_time <= b0[TIME_W-1:0];
     acq_marker_symbol <= marker[SYM_COUNT_W-1:0];
     acq_acc_count <= count[SYM_COUNT_W-1:0];
+    acq_acc_sat <= 1'b0;
     acq_slip_sum <= slip_sum[SLIP_SUM_W-1:0];
     @(posedge clk);
     acq_frame_done <= 1'b0;
