@@ -42,7 +42,7 @@ read_sdc syn/sfu_top.sdc
 # the whole design missed the clock by up to 50 ps from one build to the next.
 set_timing_derate -late 1.05
 
-synthesize
+synthesize -stages $out/stages
 write_netlist $out/sfu_top.v
 report_cell_usage -flat > $out/stat.txt
 

@@ -2,3 +2,7 @@
 SIM := tools/sim.sh
 ELAB := tools/elab.sh
 SYNTH := tools/synth.sh
+PNR_FLOW := tools/pnr.sh
+EQUIV := tools/eqcheck.sh
+# gate-level runs: cell models without their timing
+GL_SIM_ARGS := -nospecify

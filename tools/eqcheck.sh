@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Equivalence of a netlist with the RTL: eqcheck.sh NETLIST STAGES_DIR OUT_DIR
+set -euo pipefail
+netlist=$(realpath "$1")
+stages=$(realpath "$2")
+out=$(realpath -m "$3")
+rm -rf "$out"
+mkdir -p "$out/in"
+
+lib=${FLOW_HOME:?FLOW_HOME must name the flow folder}/platforms/asap7/lib/NLDM
+libs=(
+  "$lib"/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+  "$lib"/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+  "$lib"/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+  "$lib"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+  "$lib"/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+  "$lib"/fakeregfile_64x64.lib
+  "$lib"/fakeram7_256x256.lib
+)
+
+# reference from the RTL, macros kept as library cells
+lib_args=()
+for file in "${libs[@]}"; do
+  lib_args+=(--lib "$file")
+done
+gatesyn ref --top sfu_top "${lib_args[@]}" -D SFU_ASAP7_MACROS --ignore-assertions \
+  --findings "$out/in/findings.txt" -o "$out/in/ref.v" -f rtl/sfu.f
+
+# The checker refuses inputs in its working folder and paths through links,
+# so the inputs are copied one folder down.
+cp "$netlist" "$out/in/net.v"
+cp -r "$stages" "$out/in/stages"
+
+# Reads past the end of an array give x in the RTL, which synthesis is free
+# to fill, so x in the reference is a don't-care.
+{
+  echo "input_paths:"
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"
+  echo "verilog_design1_top: 'sfu_top'"
+  echo "verilog_design2_top: 'sfu_top'"
+  printf "liberty_files: ["
+  printf "'%s', " "${libs[@]}" | sed 's/, $//'
+  echo "]"
+  echo "mode: replace"
+  echo "golden_x: dont_care"
+  echo "coarse_cells: true"
+  echo "clock: ['clk']"
+  echo "hints: ['in/stages']"
+  echo "threads: ${EQ_THREADS:-2}"
+  echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
+  echo "report_json: report.json"
+  echo "log_file: eqcheck.log"
+} >"$out/job.yaml"
+
+cd "$out"
+status=0
+eqcheck --config job.yaml || status=$?
+if [[ $status -ne 0 ]]; then
+  echo "equivalence: not proved (exit $status)"
+  exit 1
+fi
+echo "equivalence: proved"

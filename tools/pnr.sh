@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Place and route of a synthesized netlist: pnr.sh NETLIST OUT_DIR [FLOW_VARIABLE=VALUE ..]
+set -euo pipefail
+netlist=$(realpath "$1")
+out=$(realpath -m "$2")
+shift 2
+root=$(pwd)
+flow=${FLOW_HOME:?FLOW_HOME must name the flow folder}
+results=$out/results/asap7/sfu_top/base
+mkdir -p "$results"
+
+# The flow would rebuild the netlist from the RTL, so we hand it ours as the
+# output of its synthesis step and tell make that both files are up to date.
+cp -p "$netlist" "$results/1_2_yosys.v"
+cp -p "$root/syn/sfu_top.sdc" "$results/1_2_yosys.sdc"
+
+make -f "$flow/Makefile" \
+  DESIGN_CONFIG="$root/syn/config.mk" \
+  WORK_HOME="$out" \
+  FLOW_HOME="$flow" \
+  OPENROAD_EXE="$(command -v laypnr)" \
+  SYNTH_NETLIST_FILES="$netlist" \
+  NUM_CORES="${NUM_CORES:-4}" \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
+  "$@" finish
