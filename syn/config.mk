@@ -37,3 +37,6 @@ export MACRO_PLACE_HALO = 2 2
 
 # the macros have no layout of their own
 export GDS_ALLOW_EMPTY = fake.*
+
+# per-corner slack and unrouted nets for the sign-off summary
+export POST_FINAL_REPORT_TCL = $(SFU_ROOT)/syn/signoff_figures.tcl
