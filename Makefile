@@ -23,7 +23,8 @@ CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TES
   --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants' \
   --step coverage='$(MAKE) -s coverage'
 
-.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang test test-unit test-top elab synth clean
+.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang test test-unit test-top elab synth \
+  pnr equiv equiv-routed gl-exchange gl-reset clean
 
 all: lint elab test
 
@@ -83,6 +84,45 @@ elab:
 
 synth:
 	$(SYNTH) $(BUILD)/synth
+
+$(BUILD)/synth/sfu_top.v: $(shell cat $(RTL_F) $(filter %.f,$(shell cat $(RTL_F))) 2>/dev/null | grep -v '^[+-]') syn/sfu_top.sdc
+	$(SYNTH) $(BUILD)/synth
+
+# layout at both corners, its figures, and the routed netlist against the RTL
+PNR_DIR = $(BUILD)/pnr
+PNR_RESULTS = $(PNR_DIR)/results/asap7/sfu_top/base
+ROUTED = $(PNR_RESULTS)/6_final.v
+
+pnr: synth
+	$(PNR_FLOW) $(BUILD)/synth/sfu_top.v $(PNR_DIR)
+	python3 syn/pnr_report.py $(PNR_DIR)
+	$(EQUIV) $(ROUTED) $(BUILD)/synth/stages $(BUILD)/equiv/routed
+
+equiv: $(BUILD)/synth/sfu_top.v
+	$(EQUIV) $(BUILD)/synth/sfu_top.v $(BUILD)/synth/stages $(BUILD)/equiv/synth
+
+equiv-routed:
+	$(EQUIV) $(ROUTED) $(BUILD)/synth/stages $(BUILD)/equiv/routed
+
+# gate-level runs on the kit's cell models, of the synthesized netlist unless
+# GL_NETLIST names another
+GL_DIR = $(BUILD)/gl
+GL_NETLIST ?= $(BUILD)/synth/sfu_top.v
+GL_CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GL_MACROS = rtl/common/macro_models/fakeregfile_64x64.v rtl/common/macro_models/fakeram7_256x256.v
+
+# The testbench probes nets inside sfu_top, so the netlist runs beside an RTL
+# twin under its own module name and dv/gl/sfu_top.sv stands in for both.
+gl-exchange: $(GL_NETLIST)
+	mkdir -p $(GL_DIR)
+	sed 's/^module sfu_top(/module sfu_top_gates(/' $(GL_NETLIST) > $(GL_DIR)/sfu_top_gates.v
+	sed 's/^module sfu_top\b/module sfu_top_rtl/' rtl/sfu_top.v > $(GL_DIR)/sfu_top_rtl.v
+	$(SIM) $(GL_DIR)/exchange tb 3 dv/gl/tb_gl.f $(GL_DIR)/sfu_top_rtl.v $(GL_DIR)/sfu_top_gates.v \
+	  $(GL_MACROS) $(GL_CELLS) $(GL_SIM_ARGS) dv/models/sfu_models.c +TEST=exchange_basic
+
+gl-reset: $(GL_NETLIST)
+	$(SIM) $(GL_DIR)/reset tb_reset 1 $(GL_NETLIST) $(GL_MACROS) $(GL_CELLS) $(GL_SIM_ARGS) dv/gl/tb_reset.f
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,100 @@
+// Gate-level reset from an unknown state
+
+module tb_reset;
+  localparam int HOLD_CYCLES = 16;
+  localparam int WATCH_CYCLES = 2000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [31:0] prdata;
+  logic pready;
+  logic pslverr;
+  logic m_axis_tvalid;
+  logic [63:0] m_axis_tdata;
+  logic m_axis_tlast;
+  logic [1:0] m_axis_tuser;
+  logic irq;
+  logic dac_pulse_valid;
+  logic dac_pulse_lane;
+  logic dac_pulse_neg;
+  logic [5:0] dac_fine_delay;
+  logic dac_tx_active;
+  logic dac_payload_start;
+  int errors = 0;
+
+  sfu_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .adc_valid(1'b0),
+      .adc_i0(8'h00),
+      .adc_q0(8'h00),
+      .adc_i1(8'h00),
+      .adc_q1(8'h00),
+      .dac_pulse_valid(dac_pulse_valid),
+      .dac_pulse_lane(dac_pulse_lane),
+      .dac_pulse_neg(dac_pulse_neg),
+      .dac_fine_delay(dac_fine_delay),
+      .dac_tx_active(dac_tx_active),
+      .dac_payload_start(dac_payload_start),
+      .psel(1'b0),
+      .penable(1'b0),
+      .pwrite(1'b0),
+      .paddr(12'h000),
+      .pwdata(32'h0),
+      .pstrb(4'h0),
+      .pprot(3'h0),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(1'b1),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tuser(m_axis_tuser),
+      .irq(irq)
+  );
+
+  always #1 clk = ~clk;
+
+  wire [14:0] controls = {
+    pready,
+    pslverr,
+    m_axis_tvalid,
+    m_axis_tlast,
+    irq,
+    dac_pulse_valid,
+    dac_pulse_lane,
+    dac_pulse_neg,
+    dac_fine_delay,
+    dac_tx_active,
+    dac_payload_start
+  };
+
+  task automatic check(string phase, int cycle);
+    if ($isunknown(controls)) begin
+      errors++;
+      if (errors <= 10)
+        $error("%s cycle %0d: unknown control output, pready %b pslverr %b tvalid %b tlast %b irq %b dac %b %b %b %b %b %b",
+               phase, cycle, pready, pslverr, m_axis_tvalid, m_axis_tlast, irq, dac_pulse_valid,
+               dac_pulse_lane, dac_pulse_neg, dac_fine_delay, dac_tx_active, dac_payload_start);
+    end
+  endtask
+
+  initial begin
+    // a few clocks in the unknown state, then an asynchronous reset between edges
+    repeat (4) @(posedge clk);
+    #0.3 rst_n = 1'b0;
+    repeat (HOLD_CYCLES) @(posedge clk);
+    #0.1 check("reset", HOLD_CYCLES);
+    #0.2 rst_n = 1'b1;
+
+    for (int cycle = 0; cycle < WATCH_CYCLES; cycle++) begin
+      @(posedge clk);
+      #0.5 check("after reset", cycle);
+    end
+
+    if (errors == 0) $display("TEST reset_x PASS");
+    else $fatal(1, "TEST reset_x FAIL (%0d errors)", errors);
+    $finish;
+  end
+endmodule
