@@ -116,7 +116,7 @@ GL_MACROS = rtl/common/macro_models/fakeregfile_64x64.v rtl/common/macro_models/
 # twin under its own module name and dv/gl/sfu_top.sv stands in for both.
 gl-exchange: $(GL_NETLIST)
 	mkdir -p $(GL_DIR)
-	sed 's/^module sfu_top(/module sfu_top_gates(/' $(GL_NETLIST) > $(GL_DIR)/sfu_top_gates.v
+	sed 's/^module sfu_top\b/module sfu_top_gates/' $(GL_NETLIST) > $(GL_DIR)/sfu_top_gates.v
 	sed 's/^module sfu_top\b/module sfu_top_rtl/' rtl/sfu_top.v > $(GL_DIR)/sfu_top_rtl.v
 	$(SIM) $(GL_DIR)/exchange tb 3 dv/gl/tb_gl.f $(GL_DIR)/sfu_top_rtl.v $(GL_DIR)/sfu_top_gates.v \
 	  $(GL_MACROS) $(GL_CELLS) $(GL_SIM_ARGS) dv/models/sfu_models.c +TEST=exchange_basic
