@@ -1,5 +1,5 @@
-// Gate-level stand-in for sfu_top: the netlist drives the ports, an RTL twin
-// gives the inner nets that the testbench probes
+// Gate-level stand-in for sfu_top, with the netlist on the ports and an RTL
+// twin for the inner nets that the testbench probes
 
 module sfu_top #(
     parameter FFT_N = 1024,
@@ -151,13 +151,18 @@ module sfu_top #(
       if (((gate_outputs ^ rtl_outputs) & known) !== '0) begin
         mismatches++;
         if (mismatches <= 10)
-          $error("netlist and RTL outputs differ at %0t: netlist %h RTL %h", $time, gate_outputs,
-                 rtl_outputs);
+          $error(
+              "netlist and RTL outputs differ at %0t: netlist %h RTL %h",
+              $time,
+              gate_outputs,
+              rtl_outputs
+          );
       end
     end
   end
 
   final begin
-    if (mismatches > 0) $display("TEST gate_level FAIL (%0d cycles with differing outputs)", mismatches);
+    if (mismatches > 0)
+      $display("TEST gate_level FAIL (%0d cycles with differing outputs)", mismatches);
   end
 endmodule

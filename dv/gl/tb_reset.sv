@@ -74,9 +74,7 @@ module tb_reset;
     if ($isunknown(controls)) begin
       errors++;
       if (errors <= 10)
-        $error("%s cycle %0d: unknown control output, pready %b pslverr %b tvalid %b tlast %b irq %b dac %b %b %b %b %b %b",
-               phase, cycle, pready, pslverr, m_axis_tvalid, m_axis_tlast, irq, dac_pulse_valid,
-               dac_pulse_lane, dac_pulse_neg, dac_fine_delay, dac_tx_active, dac_payload_start);
+        $error("%s cycle %0d: unknown control output in %b", phase, cycle, controls);
     end
   endtask
 
