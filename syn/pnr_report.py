@@ -61,6 +61,15 @@ def main():
     if unrouted is None:
         fail(f"no unrouted net count in {signoff}")
 
+    # every port timed but the reset, which the constraints leave untimed
+    delays = reports / "6_port_delays.rpt"
+    if not delays.is_file():
+        fail(f"missing {delays}")
+    untimed = [line.strip() for line in delays.read_text().splitlines() if line.startswith("  ")]
+    extra = [port for port in untimed if port != "rst_n"]
+    if extra:
+        fail(f"ports without delays: {' '.join(extra)}")
+
     # router violations, from its metrics and its own report
     route_path = logs / "5_2_route.json"
     drc = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)

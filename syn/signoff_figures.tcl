@@ -1,4 +1,4 @@
-# Per-corner slack and unrouted nets of the final layout
+# Per-corner slack, unrouted nets and untimed ports of the final layout
 
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
@@ -22,3 +22,6 @@ foreach net [[ord::get_db_block] getNets] {
 puts $report "unrouted nets $unrouted"
 
 close $report
+
+# ports without a delay, of which only rst_n is allowed
+check_setup -verbose -no_input_delay -unconstrained_endpoints > $::env(REPORTS_DIR)/6_port_delays.rpt
