@@ -7,6 +7,10 @@ shift 2
 root=$(pwd)
 flow=${FLOW_HOME:?FLOW_HOME must name the flow folder}
 results=$out/results/asap7/sfu_top/base
+
+# Make is told below that the netlist is old, so it would keep the stages of
+# an earlier run, and every run starts from an empty folder.
+rm -rf "$out"
 mkdir -p "$results"
 
 # The flow would rebuild the netlist from the RTL, so we hand it ours as the
