@@ -3,6 +3,7 @@
 set -euo pipefail
 out=$1
 mkdir -p "$out"
+rm -rf "$out/stages"
 
 lib=${FLOW_HOME:?FLOW_HOME must name the flow folder}/platforms/asap7/lib/NLDM
 libs=(
