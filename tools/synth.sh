@@ -49,9 +49,12 @@ grep -q "worst setup slack" "$out/timing.txt" || { echo "synth: no slack in the 
 # repair and run up to about a tenth of the period later.
 summary=$(grep "FLOW-040" "$out/synth.log" || true)
 [[ -n $summary ]] || { echo "synth: no timing summary in the log"; exit 1; }
+echo "$summary"
+# Layout, equivalence and gate-level runs set SYNTH_ESTIMATE=warn, because
+# layout repair can still meet a clock that the estimate misses by a little,
+# and the layout's own timing is the verdict there.
 if grep -q "missed by" <<<"$summary"; then
   echo "synth: setup missed at the slow corner"
-  exit 1
+  [[ ${SYNTH_ESTIMATE:-} == warn ]] || exit 1
 fi
-echo "$summary"
 grep "worst slack min" "$out/hold.txt" || true
