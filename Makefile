@@ -86,14 +86,15 @@ synth:
 	$(SYNTH) $(BUILD)/synth
 
 $(BUILD)/synth/sfu_top.v: $(shell cat $(RTL_F) $(filter %.f,$(shell cat $(RTL_F))) 2>/dev/null | grep -v '^[+-]') syn/sfu_top.sdc
-	$(SYNTH) $(BUILD)/synth
+	SYNTH_ESTIMATE=warn $(SYNTH) $(BUILD)/synth
 
 # layout at both corners, its figures, and the routed netlist against the RTL
 PNR_DIR = $(BUILD)/pnr
 PNR_RESULTS = $(PNR_DIR)/results/asap7/sfu_top/base
 ROUTED = $(PNR_RESULTS)/6_final.v
 
-pnr: synth
+pnr:
+	SYNTH_ESTIMATE=warn $(SYNTH) $(BUILD)/synth
 	$(PNR_FLOW) $(BUILD)/synth/sfu_top.v $(PNR_DIR)
 	python3 syn/pnr_report.py $(PNR_DIR)
 	$(EQUIV) $(ROUTED) $(BUILD)/synth/stages $(BUILD)/equiv/routed
