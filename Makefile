@@ -60,7 +60,7 @@ test-top:
 # the range-accuracy target: 1,000 exchanges over ten seeds in parallel
 accuracy:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group accuracy
-	python3 dv/scripts/accuracy.py
+	python3 dv/scripts/accuracy.py --build $(BUILD)/regress
 
 formal:
 	bash dv/formal/run.sh

@@ -131,9 +131,12 @@ Tests
        result is checked bit for bit and the range error against the true
        distance is printed with its sum of squares. With
        ``+TARGET_RMS_CM=5`` a run fails when its RMS error exceeds 5 cm.
-       The ten ``accuracy`` runs of 100 exchanges each make up the
-       1,000-exchange target, and when every run is within 5 cm the pooled
-       RMS error is too.
+       An exchange without an OK RX or RANGE result is an error, and so is
+       a run in which no exchange gave a range, so no exchange is left out
+       of the figure. The ten ``accuracy`` runs of 100 exchanges each make
+       up the 1,000-exchange target. ``make accuracy`` pools them with
+       ``dv/scripts/accuracy.py``, which fails unless every run passed,
+       dropped nothing and the pool holds exactly 1,000 exchanges.
    * - ``soft_resets``
      - Each soft reset alone with an APB access right after it, then in
        mid-traffic: the receive-path reset during accumulation, in the

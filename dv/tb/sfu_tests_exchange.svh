@@ -388,6 +388,7 @@ class sfu_test_accuracy extends sfu_test_exchange_base;
     real target_cm;
     real rms_cm;
     int count;
+    int dropped;
 
     if (!$value$plusargs("EXCHANGES=%d", exchanges)) exchanges = 4;
     if (!$value$plusargs("MULTIPATH=%d", multipath)) multipath = 1;
@@ -400,6 +401,7 @@ class sfu_test_accuracy extends sfu_test_exchange_base;
     if (multipath) rx_tolerance = 128;
     sum_square = 0.0;
     count = 0;
+    dropped = 0;
     for (int i = 0; i < exchanges; i++) begin
       ppm = (i % 2 == 0) ? 20.0 : -20.0;
       distance = 0.5 + $urandom_range(0, 1000) / 100.0;
@@ -409,10 +411,19 @@ class sfu_test_accuracy extends sfu_test_exchange_base;
         sfu_model_add_path(2.0, 0.0, $urandom_range(0, 628) / 100.0);
       end
       exchange(0, ppm, distance, {$urandom(), $urandom()} & TIME_MASK, ex);
+      if (!ex.rx_ok) begin
+        error($sformatf("exchange %0d: the reply gave no OK RX result", i));
+        dropped++;
+        continue;
+      end
       env.set_pres_time(ex.rx2);
       range_command(ex, 0);
       collect(1, 400, results);
-      if (results.size() == 0 || results[0].status != ST_OK) continue;
+      if (results.size() == 0 || results[0].status != ST_OK) begin
+        error($sformatf("exchange %0d: no OK RANGE result", i));
+        dropped++;
+        continue;
+      end
       tof_units = real'($signed(results[0].value24)) / 256.0;
       error_cm  = (tof_units - ex.true_tof) * 299792458.0 / 64.0e9 * 100.0;
       $display("exchange %0d at %0.0f ppm, %0.2f m: range error %0.2f cm", i, ppm, distance,
@@ -420,9 +431,14 @@ class sfu_test_accuracy extends sfu_test_exchange_base;
       sum_square += error_cm * error_cm;
       count++;
     end
-    if (count == 0) return;
+    // a dropped exchange is already an error, and none at all is one too
+    if (count == 0) begin
+      error($sformatf("none of %0d exchanges gave a range", exchanges));
+      return;
+    end
     rms_cm = $sqrt(sum_square / count);
-    $display("ACCURACY exchanges=%0d sum_square_cm2=%0.4f rms_cm=%0.3f", count, sum_square, rms_cm);
+    $display("ACCURACY exchanges=%0d sum_square_cm2=%0.4f rms_cm=%0.3f dropped=%0d", count,
+             sum_square, rms_cm, dropped);
 
     // Every seed within the target keeps the pooled RMS within it too.
     if ($value$plusargs("TARGET_RMS_CM=%f", target_cm) && rms_cm > target_cm)
