@@ -3,11 +3,13 @@
 
 import argparse
 import os
+import sys
 
 import numpy as np
 
+from ref_fft_cases import command_line, write_cases
+
 SAMPLE_MAX = 511
-CHIP_CODE = {1: 1, -1: 3, 0: 0}
 
 
 def make_case(rng, n, count, acc_width):
@@ -34,9 +36,7 @@ def make_case(rng, n, count, acc_width):
         acc += re + 1j * im
         acc = np.clip(acc.real, -acc_max - 1, acc_max) + 1j * np.clip(acc.imag, -acc_max - 1, acc_max)
 
-    # circular cross-correlation CIR[t] = sum_n acc[n] c[n - t]
-    cir = np.fft.ifft(np.fft.fft(acc) * np.conj(np.fft.fft(code)))
-    return chips, acc, cir
+    return chips, acc
 
 
 def make_worst_case(rng, n, acc_width):
@@ -47,8 +47,16 @@ def make_worst_case(rng, n, acc_width):
     # 1,024 symbols of full-scale samples, or the accumulator limit if lower
     peak = min((1 << (acc_width - 1)) - 1, 1024 * (SAMPLE_MAX + 1))
     acc = np.where(code > 0, peak, np.where(code < 0, -peak, 0)) * (1 + 1j)
-    cir = np.fft.ifft(np.fft.fft(acc) * np.conj(np.fft.fft(code)))
-    return chips, acc, cir
+    return chips, acc
+
+
+def make_overdrive_case(rng, n):
+    """One symbol of words near twice the legal sample range with random signs, which clips
+    in the passes although the shifted input still fits."""
+    chips = rng.choice([-1, 1], size=n // 4)
+    level = 1000
+    acc = level * (rng.choice([-1, 1], size=n) + 1j * rng.choice([-1, 1], size=n))
+    return chips, acc
 
 
 def main():
@@ -59,24 +67,21 @@ def main():
     parser.add_argument("--counts", default="1,64,1024")
     parser.add_argument("--acc-width", type=int, default=20)
     parser.add_argument("--worst", action="store_true", help="add a full-scale matched case")
+    parser.add_argument("--overdrive", action="store_true",
+                        help="start with a case beyond the legal input range")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
-    counts = [int(c) for c in args.counts.split(",")]
-    cases = [(count, make_case(rng, args.n, count, args.acc_width)) for count in counts]
+    counts = [int(c) for c in args.counts.split(",") if c]
+    # the overdriven case goes first, so the next frame shows the flag cleared
+    cases = [(1,) + make_overdrive_case(rng, args.n)] if args.overdrive else []
+    cases += [(count,) + make_case(rng, args.n, count, args.acc_width) for count in counts]
     if args.worst:
-        cases.append((1024, make_worst_case(rng, args.n, args.acc_width)))
+        cases.append((1024,) + make_worst_case(rng, args.n, args.acc_width))
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as out:
-        out.write("%d %d\n" % (args.n, len(cases)))
-        for count, (chips, acc, cir) in cases:
-            out.write("%d\n" % count)
-            for chip in chips:
-                out.write("%d\n" % CHIP_CODE[int(chip)])
-            for value in acc:
-                out.write("%d %d\n" % (int(value.real), int(value.imag)))
-            for value in cir:
-                out.write("%.6f %.6f\n" % (value.real, value.imag))
+        write_cases(out, args.n, args.acc_width, cases, 6,
+                    [command_line("gen_fft_cases.py", sys.argv[1:])])
 
 
 if __name__ == "__main__":

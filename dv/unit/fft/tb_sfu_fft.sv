@@ -2,6 +2,8 @@
 
 module tb_sfu_fft;
 
+  `include "sfu_defs.vh"
+
   parameter FFT_N = 1024;
   parameter ACC_WIDTH = 20;
   parameter string CASES = "cases.txt";
@@ -17,6 +19,9 @@ module tb_sfu_fft;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
+
+  int cycle_count = 0;
+  always @(posedge clk) cycle_count <= cycle_count + 1;
 
   logic [FFT_N/2-1:0] host_code = '0;
   logic host_code_commit = 1'b0;
@@ -70,6 +75,10 @@ module tb_sfu_fft;
   // accumulator stand-in, index n in bank xor-of-digits at n >> 4
   logic signed [ACC_WIDTH-1:0] acc_i[FFT_N];
   logic signed [ACC_WIDTH-1:0] acc_q[FFT_N];
+  int acc_reads[FFT_N];
+  int acc_read_cycles = 0;
+  int first_read_cycle = 0;
+  int last_read_cycle = 0;
 
   function automatic int digit_xor(int value);
     int result = 0;
@@ -87,7 +96,11 @@ module tb_sfu_fft;
         automatic int n = (addr << 4) | (b ^ digit_xor(addr));
         acq_acc_rd_data[b*2*ACC_WIDTH+:ACC_WIDTH] <= acc_i[n];
         acq_acc_rd_data[b*2*ACC_WIDTH+ACC_WIDTH+:ACC_WIDTH] <= acc_q[n];
+        acc_reads[n]++;
       end
+      if (acc_read_cycles == 0) first_read_cycle <= cycle_count;
+      acc_read_cycles++;
+      last_read_cycle <= cycle_count;
     end else begin
       acq_acc_rd_data <= 'x;
     end
@@ -100,6 +113,8 @@ module tb_sfu_fft;
   // one stimulus case with its reference
   class fft_case;
     int  count;
+    int  scale;
+    bit  saturates;
     int  chips [];
     int  acc_re[];
     int  acc_im[];
@@ -116,10 +131,22 @@ module tb_sfu_fft;
 
     function void read(int fd);
       int code;
-      code = $fscanf(fd, "%d", count);
-      foreach (chips[k]) code = $fscanf(fd, "%d", chips[k]);
-      foreach (acc_re[n]) code = $fscanf(fd, "%d %d", acc_re[n], acc_im[n]);
-      foreach (ref_re[n]) code = $fscanf(fd, "%f %f", ref_re[n], ref_im[n]);
+      int sat;
+      code = $fscanf(fd, "%d %d %d", count, scale, sat);
+      if (code != 3) $fatal(1, "case header unreadable");
+      saturates = (sat != 0);
+      foreach (chips[k]) begin
+        code = $fscanf(fd, "%d", chips[k]);
+        if (code != 1) $fatal(1, "case file ends in the chips");
+      end
+      foreach (acc_re[n]) begin
+        code = $fscanf(fd, "%d %d", acc_re[n], acc_im[n]);
+        if (code != 2) $fatal(1, "case file ends in the accumulator words");
+      end
+      foreach (ref_re[n]) begin
+        code = $fscanf(fd, "%f %f", ref_re[n], ref_im[n]);
+        if (code != 2) $fatal(1, "case file ends in the reference");
+      end
     endfunction
   endclass
 
@@ -148,8 +175,6 @@ module tb_sfu_fft;
   cir_scoreboard scoreboard = new();
   int total_failures = 0;
   int frame_cycles;
-  int cycle_count = 0;
-  always @(posedge clk) cycle_count <= cycle_count + 1;
 
   task automatic commit_code(fft_case c);
     int start;
@@ -175,7 +200,10 @@ module tb_sfu_fft;
   // run one frame, optionally holding the memory for a while first
   task automatic run_frame(int hold_cycles, bit hold_by_readout, output int cycles);
     int start;
-    int release_cycles;
+    int release_cycle;
+    int wrong_reads;
+    foreach (acc_reads[n]) acc_reads[n] = 0;
+    acc_read_cycles = 0;
     if (hold_cycles > 0) begin
       if (hold_by_readout) host_readout_busy <= 1'b1;
       else fpd_busy <= 1'b1;
@@ -194,11 +222,21 @@ module tb_sfu_fft;
     while (!fft_busy) @(posedge clk);
     start = cycle_count;
     while (!fft_acc_release) @(posedge clk);
-    release_cycles = cycle_count - start;
+    release_cycle = cycle_count;
     while (!fft_cir_done) @(posedge clk);
     cycles = cycle_count - start;
-    if (release_cycles != FFT_N / 16 + 1) begin
-      $error("accumulator released %0d cycles after busy", release_cycles);
+
+    // every accumulator word read once in back-to-back cycles, released right after
+    wrong_reads = 0;
+    foreach (acc_reads[n]) if (acc_reads[n] != 1) wrong_reads++;
+    if (wrong_reads != 0 || acc_read_cycles != FFT_N / 16 ||
+        last_read_cycle - first_read_cycle + 1 != FFT_N / 16) begin
+      $error("%0d accumulator words not read exactly once, %0d read cycles over %0d", wrong_reads,
+             acc_read_cycles, last_read_cycle - first_read_cycle + 1);
+      total_failures++;
+    end
+    if (release_cycle != last_read_cycle + 1) begin
+      $error("accumulator released %0d cycles after its last read", release_cycle - last_read_cycle);
       total_failures++;
     end
   endtask
@@ -223,7 +261,7 @@ module tb_sfu_fft;
         cir_rd_en <= 1'b0;
       end
       begin
-        repeat (3) @(posedge clk);
+        repeat (CIR_RD_LAT + 1) @(posedge clk);
         foreach (order[g]) begin
           @(negedge clk);
           for (int k = 0; k < 16; k++) begin
@@ -237,9 +275,12 @@ module tb_sfu_fft;
     join
     $display("fft %s N=%0d count=%0d scale=%0d sat=%0d SQNR %.1f dB", name, FFT_N, c.count, scale,
              fft_cir_sat, scoreboard.sqnr_db());
-    // the scaling schedule leaves headroom for the largest legal CIR
-    if (fft_cir_sat) begin
-      $error("saturation reported");
+    if (scale != c.scale) begin
+      $error("scale %0d, the schedule gives %0d", scale, c.scale);
+      total_failures++;
+    end
+    if (fft_cir_sat != c.saturates) begin
+      $error("saturation flag %0d, the schedule model predicts %0d", fft_cir_sat, c.saturates);
       total_failures++;
     end
     if (scoreboard.sqnr_db() < SQNR_MIN_DB) begin
@@ -251,12 +292,26 @@ module tb_sfu_fft;
   initial begin
     int fd;
     int file_n;
+    int file_width;
     int cases;
     int code;
     fd = $fopen(CASES, "r");
     if (fd == 0) $fatal(1, "cannot open %s", CASES);
-    code = $fscanf(fd, "%d %d", file_n, cases);
-    if (file_n != FFT_N) $fatal(1, "case file is for N=%0d", file_n);
+
+    // comment lines name the generator
+    forever begin
+      string line;
+      code = $fgetc(fd);
+      if (code != "#") begin
+        code = $ungetc(code, fd);
+        break;
+      end
+      code = $fgets(line, fd);
+    end
+    code = $fscanf(fd, "%d %d %d", file_n, cases, file_width);
+    if (code != 3) $fatal(1, "%s has no header", CASES);
+    if (file_n != FFT_N || file_width != ACC_WIDTH)
+      $fatal(1, "case file is for N=%0d and ACC_WIDTH=%0d", file_n, file_width);
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
