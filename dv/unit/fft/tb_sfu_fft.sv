@@ -382,6 +382,12 @@ module tb_sfu_fft;
         total_failures++;
       end
       check_cir(current, $sformatf("case%0d", c));
+
+      // the first frame again, on the code spectrum already in the table
+      if (c == 0) begin
+        run_frame(0, 0, frame_cycles);
+        check_cir(current, "case0 again");
+      end
     end
     $fclose(fd);
     if (total_failures == 0) $display("fft PASS N=%0d", FFT_N);
