@@ -85,18 +85,23 @@ The outputs hold their values until the next ``fpd_done``.
 Timing
 ------
 
-``fpd_done`` comes N/16 + R + 29 + L cycles after ``fft_cir_done`` when a
-path is found and N/16 + R + 23 cycles after it when none is. R is the
+``fpd_done`` comes N/16 + R + 32 + L cycles after ``fft_cir_done`` when a
+path is found and N/16 + R + 26 cycles after it when none is. R is the
 number of groups that the window touches (R ≤ N/16 + 1) and L the
 interpolation core's latency from its start to its done
 (``INTERP_LATENCY``). At N = 1,024 the default window always touches 9
-groups, so with L = 82 a run takes 184 cycles.
+groups, so with L = 89 a run takes 194 cycles.
 
-The magnitude takes two stages. The peak and noise sums go through a
+The magnitude takes three stages: the absolute values, then the larger and
+the smaller component, then their sum. The peak and noise sums go through a
 16-to-1 tree with one level per stage. The noise sum is 33 bits at
 N = 1,024, so it is kept as two halves with the carry moved up one cycle
-later. The two products of the threshold are each split into two 4-bit
-partial products in one stage and added in the next.
+later. The threshold takes four cycles. Each 8-bit factor is cut into four
+2-bit slices, whose products with the mean or the peak are registered
+first. The slices are summed into two 4-bit partial products in the second
+cycle, the partial products are combined in the third, and the larger
+level becomes the threshold in the fourth. Whole 4-bit partial products in
+the first cycle missed the clock in synthesis.
 
 ``host_rx_reset`` aborts a run at once. ``fpd_busy`` falls in the next
 cycle and no ``fpd_done`` is given. A new ``fft_cir_done`` is taken from the

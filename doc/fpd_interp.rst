@@ -63,7 +63,7 @@ Ports
 
 The parameter ``FFT_N`` sets N. A start must not come while ``interp_busy``
 is high, and it may come in the cycle after done. ``interp_done`` is
-asserted exactly 82 cycles after the start cycle, whatever the data. A
+asserted exactly 89 cycles after the start cycle, whatever the data. A
 reset drops a request in flight, and no done follows it.
 
 Algorithm
@@ -214,7 +214,7 @@ Sixteen bits after scaling are plenty. The CIR path is specified at 45 dB
 SQNR, while the scaled samples carry quantization noise about 90 dB below
 the largest sample, so even the edge sample, 12 to 18 dB below it, keeps
 a margin of more than 25 dB. Twelve bits would bring that margin down to
-about 5 dB and save little, because every multiply is split over two
+about 5 dB and save little, because every multiply is split over three
 stages anyway. The row sums bound abs(y) below 3 × 2^15, so w
 fits 16 bits without saturation. The power keeps its top 24 bits. For a
 path 6 dB below the largest sample, m is still near 2^15 and d near 2^12,
@@ -237,21 +237,21 @@ second, and one squarer takes the real part and then the imaginary part.
      - Capture, OR of the magnitudes, shift, scaled samples
    * - 4 to 67
      - Sweep, one fine point every two cycles, point 8 first
+   * - 6 stages
+     - Table, three multiply stages, three-term sum, sum of both halves
    * - 5 stages
-     - Table, two multiply stages, three-term sum, sum of both halves
-   * - 4 stages
-     - Two squarer stages for each component, then the magnitude
-   * - 77
+     - Three squarer stages for each component, then the magnitude
+   * - 79
      - Last point searched
-   * - 78 to 81
-     - Parabola, divider set-up, three quotient bits
-   * - 82
+   * - 80 to 88
+     - Parabola in two stages, divider set-up, three quotient bits of two cycles each, position
+   * - 89
      - ``interp_done``
 
 The sweep runs point 8 first and then points 0 to 31 without it, so the
 search holds m[8] before it meets any candidate. It replays the held m[8]
 in the free cycle after point 7, which keeps the search in grid order and
-the latency at 82 cycles.
+the latency at 89 cycles.
 
 The table is read with the next point, a cycle ahead of the lanes, so that
 the three taps and the six sample components of a half are chosen in front
@@ -259,12 +259,22 @@ of a register and no mux sits before the multipliers. The imaginary
 multipliers take their own copy of the taps, which halves the load on each
 tap register. The latency is the same as with the select behind the table.
 
-Every multiply is split over two stages as four partial products against
-4-bit parts of one operand (the top part signed), summed a stage later.
-Halves of 8 bits missed the clock behind the operand fan-out. No add is
-wider than 32 bits. The core has six 16 × 16 multipliers for the taps and
-one squarer. The divider is a restoring divider with one quotient bit per
-cycle.
+Every multiply is split over three stages. The first forms four partial
+products against 4-bit parts of one operand (the top part signed), the
+second adds them in pairs and the third adds the pairs. Halves of 8 bits
+missed the clock behind the operand fan-out, and so did the sum of all four
+terms in one stage. No add is wider than 32 bits. The core has six
+16 × 16 multipliers for the taps and one squarer. The squarer's operand is
+a register that takes the real part and then the imaginary part, so no
+select sits in front of it.
+
+The parabola takes one add per stage: first n = r − l and l + r, then the
+magnitude of n and d = 2m − l − r, then the dividend 8|n| + d at the
+divider's set-up. The divider is a restoring divider with one quotient bit
+every two cycles. The divisor register starts at 8d and halves every
+step. In the first cycle of a step the trial difference is registered, and
+in the second it is kept or dropped by its borrow. The position is summed a cycle
+after the last quotient bit.
 
 Synthesis of the core alone at the ASAP7 slow corner met the 2 ns clock by
 the synthesis tool's layout estimate, with about 9,500 cells of which 1,527

@@ -33,6 +33,11 @@ register as it is in the access cycle, and a write takes effect at the clock
 edge that completes the access. For example, a write of ``CTRL`` whose access
 completes in cycle C drives ``cfg_rx_enable`` from cycle C + 1.
 
+A write with some strobes low keeps the other bytes of the register. Every
+register merges ``pwdata`` with its own value, the one a read of its address
+returns, rather than with the read mux. The address decode then drives only
+the write enables, which keeps it off the data path of the registers.
+
 ``pready`` is low while the unit's reset input, the synchronized reset, is
 low and in the first cycle after it rises. An access phase that falls in that first cycle gets one wait state.
 A setup phase in the first cycle after reset is answered without a wait

@@ -260,7 +260,7 @@ module sfu_fpd #(
   ) u_mag (
       .clk(clk),
       .fpd_cir_data(cir_rd_data),
-      .fpd_mag_s2(fpd_mag)
+      .fpd_mag_s3(fpd_mag)
   );
 
   // The tags follow the port by the read latency plus the magnitude stages.
@@ -435,20 +435,38 @@ module sfu_fpd #(
   wire fpd_unused_noise_bits;
   assign fpd_unused_noise_bits = ^fpd_noise_sum[NOISE_SHIFT-1:0];
 
-  // Each 8-bit product is split into two nibble products.
-  reg [MAG_W+FACTOR_HALF_W-1:0] fpd_noise_part_lo_s1;
-  reg [MAG_W+FACTOR_HALF_W-1:0] fpd_noise_part_hi_s1;
-  reg [MAG_W+FACTOR_HALF_W-1:0] fpd_peak_part_lo_s1;
-  reg [MAG_W+FACTOR_HALF_W-1:0] fpd_peak_part_hi_s1;
-  reg [THRESH_W-1:0] fpd_noise_level_s2;
-  reg [THRESH_W-1:0] fpd_peak_level_s2;
+  // Each 8-bit product is built from four 2-bit slice products, which
+  // are summed into nibble products a stage later. Whole nibble products
+  // in the first stage missed the clock behind the fan-out of the factors.
+  wire [PART_PRODUCT_W-1:0] fpd_noise_part_lo;
+  wire [PART_PRODUCT_W-1:0] fpd_noise_part_hi;
+  wire [PART_PRODUCT_W-1:0] fpd_peak_part_lo;
+  wire [PART_PRODUCT_W-1:0] fpd_peak_part_hi;
+  reg [FACTOR_SLICES*SLICE_PRODUCT_W-1:0] fpd_noise_slice_s1;
+  reg [FACTOR_SLICES*SLICE_PRODUCT_W-1:0] fpd_peak_slice_s1;
+  reg [PART_PRODUCT_W-1:0] fpd_noise_part_lo_s2;
+  reg [PART_PRODUCT_W-1:0] fpd_noise_part_hi_s2;
+  reg [PART_PRODUCT_W-1:0] fpd_peak_part_lo_s2;
+  reg [PART_PRODUCT_W-1:0] fpd_peak_part_hi_s2;
+  reg [THRESH_W-1:0] fpd_noise_level_s3;
+  reg [THRESH_W-1:0] fpd_peak_level_s3;
   reg [THRESH_W-1:0] fpd_threshold;
+
+  // nibble products from their slices
+  assign fpd_noise_part_lo = {{FACTOR_SLICE_W{1'b0}}, fpd_noise_slice_s1[0+:SLICE_PRODUCT_W]} +
+      {fpd_noise_slice_s1[SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
+  assign fpd_noise_part_hi = {{FACTOR_SLICE_W{1'b0}}, fpd_noise_slice_s1[2*SLICE_PRODUCT_W+:SLICE_PRODUCT_W]} +
+      {fpd_noise_slice_s1[3*SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
+  assign fpd_peak_part_lo = {{FACTOR_SLICE_W{1'b0}}, fpd_peak_slice_s1[0+:SLICE_PRODUCT_W]} +
+      {fpd_peak_slice_s1[SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
+  assign fpd_peak_part_hi = {{FACTOR_SLICE_W{1'b0}}, fpd_peak_slice_s1[2*SLICE_PRODUCT_W+:SLICE_PRODUCT_W]} +
+      {fpd_peak_slice_s1[3*SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
 
   // floor(x * f / 16) and floor(x * f / 256) from the nibble products
   wire [THRESH_W-1:0] fpd_noise_level;
   wire [THRESH_W-1:0] fpd_peak_level_x16;
-  assign fpd_noise_level = fpd_noise_part_hi_s1 + (fpd_noise_part_lo_s1 >> FACTOR_HALF_W);
-  assign fpd_peak_level_x16 = fpd_peak_part_hi_s1 + (fpd_peak_part_lo_s1 >> FACTOR_HALF_W);
+  assign fpd_noise_level = fpd_noise_part_hi_s2 + (fpd_noise_part_lo_s2 >> FACTOR_HALF_W);
+  assign fpd_peak_level_x16 = fpd_peak_part_hi_s2 + (fpd_peak_part_lo_s2 >> FACTOR_HALF_W);
 
   // search-back window, 0 means N/8
   wire [INDEX_W-1:0] fpd_window;
@@ -466,17 +484,26 @@ module sfu_fpd #(
   assign fpd_window_wraps = (fpd_window_span == {GROUP_W{1'b0}}) &&
       (fpd_window_start[LANE_W-1:0] > fpd_peak_lane);
 
+  integer slice;
+
   always @(posedge clk) begin
     if (fpd_state == FPD_THRESH) begin
-      fpd_noise_part_lo_s1 <= fpd_noise_mean * fpd_noise_factor[FACTOR_HALF_W-1:0];
-      fpd_noise_part_hi_s1 <= fpd_noise_mean * fpd_noise_factor[FACTOR_W-1:FACTOR_HALF_W];
-      fpd_peak_part_lo_s1 <= fpd_peak * fpd_peak_frac[FACTOR_HALF_W-1:0];
-      fpd_peak_part_hi_s1 <= fpd_peak * fpd_peak_frac[FACTOR_W-1:FACTOR_HALF_W];
+      for (slice = 0; slice < FACTOR_SLICES; slice = slice + 1) begin
+        fpd_noise_slice_s1[slice*SLICE_PRODUCT_W+:SLICE_PRODUCT_W] <=
+            fpd_noise_mean * fpd_noise_factor[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
+        fpd_peak_slice_s1[slice*SLICE_PRODUCT_W+:SLICE_PRODUCT_W] <=
+            fpd_peak * fpd_peak_frac[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
+      end
 
-      fpd_noise_level_s2 <= fpd_noise_level;
-      fpd_peak_level_s2 <= fpd_peak_level_x16 >> FACTOR_HALF_W;
-      fpd_threshold <= (fpd_noise_level_s2 > fpd_peak_level_s2) ? fpd_noise_level_s2 :
-          fpd_peak_level_s2;
+      fpd_noise_part_lo_s2 <= fpd_noise_part_lo;
+      fpd_noise_part_hi_s2 <= fpd_noise_part_hi;
+      fpd_peak_part_lo_s2 <= fpd_peak_part_lo;
+      fpd_peak_part_hi_s2 <= fpd_peak_part_hi;
+
+      fpd_noise_level_s3 <= fpd_noise_level;
+      fpd_peak_level_s3 <= fpd_peak_level_x16 >> FACTOR_HALF_W;
+      fpd_threshold <= (fpd_noise_level_s3 > fpd_peak_level_s3) ? fpd_noise_level_s3 :
+          fpd_peak_level_s3;
 
       fpd_start_group <= fpd_window_start[INDEX_W-1:LANE_W];
       fpd_start_lane <= fpd_window_start[LANE_W-1:0];

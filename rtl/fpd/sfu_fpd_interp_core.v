@@ -77,16 +77,16 @@ module sfu_fpd_interp_core #(
   reg [HALF_WINDOW_W-1:0] interp_lane_s5;
   // The terms keep product bits 31:14 and the squares never reach bit 31.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*INTERP_SLOTS*INTERP_PRODUCT_W-1:0] interp_product_s7;
-  wire [INTERP_SQUARE_W-1:0] interp_square_s11;
+  wire [2*INTERP_SLOTS*INTERP_PRODUCT_W-1:0] interp_product_s8;
+  wire [INTERP_SQUARE_W-1:0] interp_square_s13;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*INTERP_THIRD_W-1:0] interp_third_s8;
+  reg [2*INTERP_THIRD_W-1:0] interp_third_s9;
   reg [INTERP_THIRD_W-1:0] interp_first_re;
   reg [INTERP_THIRD_W-1:0] interp_first_im;
   reg [INTERP_POWER_W-1:0] interp_square_hold;
-  reg [INTERP_FINE_W-1:0] interp_fine_re_s9;
-  reg [INTERP_FINE_W-1:0] interp_fine_im_s9;
-  reg [INTERP_MAG_W-1:0] interp_mag_s12;
+  reg [INTERP_FINE_W-1:0] interp_square_operand_s10;
+  reg [INTERP_FINE_W-1:0] interp_fine_im_s10;
+  reg [INTERP_MAG_W-1:0] interp_mag_s14;
 
   // search state
   reg [INTERP_MAG_W-1:0] interp_edge_mag;
@@ -100,12 +100,19 @@ module sfu_fpd_interp_core #(
   reg [INTERP_MAG_W-1:0] interp_best_mag;
 
   // parabola and divider
+  reg interp_parabola_ready;
+  reg [INTERP_NUM_W-1:0] interp_num;
+  reg [INTERP_NUM_W-1:0] interp_side_sum;
   reg interp_negative;
   reg [INTERP_MAG_W-1:0] interp_num_abs;
   reg [INTERP_DEN_W-1:0] interp_den;
   reg [INTERP_REM_W-1:0] interp_rem;
   reg [INTERP_REM_W-1:0] interp_divisor;
+  reg [INTERP_REM_W:0] interp_trial;
+  reg interp_div_decide;
   reg [INTERP_QUOT_W-2:0] interp_quotient;
+  reg interp_finish;
+  reg [INTERP_FRAC_W-1:0] interp_fraction_final;
 
   // ------------------------------------------------------------------
   // input capture and normalization
@@ -283,7 +290,7 @@ module sfu_fpd_interp_core #(
           .clk(clk),
           .interp_mul_a(interp_sample_re),
           .interp_mul_b(interp_coef),
-          .interp_mul_product_s2(interp_product_s7[(2*slot)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
+          .interp_mul_product_s3(interp_product_s8[(2*slot)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
       );
 
       sfu_fpd_interp_mul #(
@@ -293,7 +300,7 @@ module sfu_fpd_interp_core #(
           .clk(clk),
           .interp_mul_a(interp_sample_im),
           .interp_mul_b(interp_coef_copy),
-          .interp_mul_product_s2(interp_product_s7[(2*slot+1)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
+          .interp_mul_product_s3(interp_product_s8[(2*slot+1)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
       );
     end
   endgenerate
@@ -307,12 +314,12 @@ module sfu_fpd_interp_core #(
       wire signed [INTERP_TERM_W-1:0] interp_term1;
       wire signed [INTERP_TERM_W-1:0] interp_term2;
 
-      assign interp_term0 = interp_product_s7[(0+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
-      assign interp_term1 = interp_product_s7[(2+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
-      assign interp_term2 = interp_product_s7[(4+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term0 = interp_product_s8[(0+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term1 = interp_product_s8[(2+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term2 = interp_product_s8[(4+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
 
       always @(posedge clk) begin
-        interp_third_s8[component*INTERP_THIRD_W+:INTERP_THIRD_W] <=
+        interp_third_s9[component*INTERP_THIRD_W+:INTERP_THIRD_W] <=
             {{2{interp_term0[INTERP_TERM_W-1]}}, interp_term0} +
             {{2{interp_term1[INTERP_TERM_W-1]}}, interp_term1} +
             {{2{interp_term2[INTERP_TERM_W-1]}}, interp_term2};
@@ -321,10 +328,10 @@ module sfu_fpd_interp_core #(
   endgenerate
 
   // fine point value, quarter scale
-  wire interp_valid_s8 = interp_lane_valid[INTERP_LANE_LAT-1];
-  wire interp_half_s8 = interp_lane_half[INTERP_LANE_LAT-1];
-  wire signed [INTERP_THIRD_W-1:0] interp_third_re = interp_third_s8[0+:INTERP_THIRD_W];
-  wire signed [INTERP_THIRD_W-1:0] interp_third_im = interp_third_s8[INTERP_THIRD_W+:INTERP_THIRD_W];
+  wire interp_valid_s9 = interp_lane_valid[INTERP_LANE_LAT-1];
+  wire interp_half_s9 = interp_lane_half[INTERP_LANE_LAT-1];
+  wire signed [INTERP_THIRD_W-1:0] interp_third_re = interp_third_s9[0+:INTERP_THIRD_W];
+  wire signed [INTERP_THIRD_W-1:0] interp_third_im = interp_third_s9[INTERP_THIRD_W+:INTERP_THIRD_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [INTERP_SUM_W-1:0] interp_sum_re;
   wire signed [INTERP_SUM_W-1:0] interp_sum_im;
@@ -336,17 +343,22 @@ module sfu_fpd_interp_core #(
       {interp_third_im[INTERP_THIRD_W-1], interp_third_im};
 
   always @(posedge clk) begin
-    if (interp_valid_s8 && !interp_half_s8) begin
+    if (interp_valid_s9 && !interp_half_s9) begin
       interp_first_re <= interp_third_re;
       interp_first_im <= interp_third_im;
     end
   end
 
   // The table's row sums keep the sum below 2^17, so bits 17:2 hold it.
+  // The real part goes straight into the squarer's operand register and the
+  // imaginary part follows a cycle later, to keep the select mux off the
+  // multiplier inputs.
   always @(posedge clk) begin
-    if (interp_valid_s8 && interp_half_s8) begin
-      interp_fine_re_s9 <= interp_sum_re[INTERP_FINE_SHIFT+:INTERP_FINE_W];
-      interp_fine_im_s9 <= interp_sum_im[INTERP_FINE_SHIFT+:INTERP_FINE_W];
+    if (interp_valid_s9 && interp_half_s9) begin
+      interp_square_operand_s10 <= interp_sum_re[INTERP_FINE_SHIFT+:INTERP_FINE_W];
+      interp_fine_im_s10 <= interp_sum_im[INTERP_FINE_SHIFT+:INTERP_FINE_W];
+    end else if (interp_square_valid[0]) begin
+      interp_square_operand_s10 <= interp_fine_im_s10;
     end
   end
 
@@ -357,39 +369,36 @@ module sfu_fpd_interp_core #(
       interp_mag_valid <= 1'b0;
     end else begin
       interp_square_valid <= {
-        interp_square_valid[INTERP_SQUARE_LAT-2:0], interp_valid_s8 && interp_half_s8
+        interp_square_valid[INTERP_SQUARE_LAT-2:0], interp_valid_s9 && interp_half_s9
       };
       interp_mag_valid <= interp_square_valid[INTERP_SQUARE_LAT-1];
     end
   end
-
-  wire [INTERP_FINE_W-1:0] interp_square_in = interp_square_valid[0] ? interp_fine_re_s9 :
-      interp_fine_im_s9;
 
   sfu_fpd_interp_mul #(
       .A_W(INTERP_FINE_W),
       .B_W(INTERP_FINE_W)
   ) u_square (
       .clk(clk),
-      .interp_mul_a(interp_square_in),
-      .interp_mul_b(interp_square_in),
-      .interp_mul_product_s2(interp_square_s11)
+      .interp_mul_a(interp_square_operand_s10),
+      .interp_mul_b(interp_square_operand_s10),
+      .interp_mul_product_s3(interp_square_s13)
   );
 
   always @(posedge clk) begin
     if (interp_square_valid[INTERP_SQUARE_LAT-2]) begin
-      interp_square_hold <= interp_square_s11[INTERP_POWER_W-1:0];
+      interp_square_hold <= interp_square_s13[INTERP_POWER_W-1:0];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [INTERP_POWER_W-1:0] interp_power;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign interp_power = interp_square_hold + interp_square_s11[INTERP_POWER_W-1:0];
+  assign interp_power = interp_square_hold + interp_square_s13[INTERP_POWER_W-1:0];
 
   always @(posedge clk) begin
     if (interp_square_valid[INTERP_SQUARE_LAT-1]) begin
-      interp_mag_s12 <= interp_power[INTERP_POWER_W-1:INTERP_MAG_SHIFT];
+      interp_mag_s14 <= interp_power[INTERP_POWER_W-1:INTERP_MAG_SHIFT];
     end
   end
 
@@ -409,7 +418,7 @@ module sfu_fpd_interp_core #(
         interp_edge_wait <= 1'b1;
       end else if (interp_mag_valid && interp_edge_wait) begin
         interp_edge_wait <= 1'b0;
-        interp_edge_mag  <= interp_mag_s12;
+        interp_edge_mag  <= interp_mag_s14;
       end
       interp_replay <= interp_mag_valid && !interp_edge_wait &&
           (interp_seen == INTERP_EDGE_POINT[INTERP_POINT_W-1:0] - 1'b1);
@@ -417,7 +426,7 @@ module sfu_fpd_interp_core #(
   end
 
   wire interp_step = (interp_mag_valid && !interp_edge_wait) || interp_replay;
-  wire [INTERP_MAG_W-1:0] interp_step_mag = interp_replay ? interp_edge_mag : interp_mag_s12;
+  wire [INTERP_MAG_W-1:0] interp_step_mag = interp_replay ? interp_edge_mag : interp_mag_s14;
 
   // Point j arriving decides candidate j-1 against both neighbours. The
   // last point is 31, so candidates stop at 30 without a check.
@@ -480,49 +489,68 @@ module sfu_fpd_interp_core #(
   // parabola fraction
   // ------------------------------------------------------------------
 
-  wire signed [INTERP_NUM_W-1:0] interp_num;
-  wire [INTERP_DEN_W-1:0] interp_den_next;
-  assign interp_num = {1'b0, interp_pick_right} - {1'b0, interp_pick_left};
-  assign interp_den_next = {interp_pick_mid, 1'b0} - {2'b00, interp_pick_left} -
-      {2'b00, interp_pick_right};
+  // The fraction takes three stages before the divider, one add each:
+  // n and l + r, then |n| and d = 2m - l - r, then the dividend 8|n| + d.
+  wire [INTERP_NUM_W-1:0] interp_num_next;
+  wire [INTERP_NUM_W-1:0] interp_side_sum_next;
+  assign interp_num_next = {1'b0, interp_pick_right} - {1'b0, interp_pick_left};
+  assign interp_side_sum_next = {1'b0, interp_pick_left} + {1'b0, interp_pick_right};
 
-  // restoring step, quotient bit 2 first
-  wire [INTERP_REM_W-1:0] interp_trial_divisor = interp_divisor << interp_div_step;
-  wire interp_fits = (interp_rem >= interp_trial_divisor);
+  // Every restoring step takes two cycles, the trial subtraction and then
+  // the choice on its borrow, because both in one cycle missed the clock.
+  wire interp_fits = ~interp_trial[INTERP_REM_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interp_parabola_valid <= 1'b0;
+      interp_parabola_ready <= 1'b0;
+      interp_num <= {INTERP_NUM_W{1'b0}};
+      interp_side_sum <= {INTERP_NUM_W{1'b0}};
       interp_negative <= 1'b0;
       interp_num_abs <= {INTERP_MAG_W{1'b0}};
       interp_den <= {INTERP_DEN_W{1'b0}};
       interp_div_active <= 1'b0;
+      interp_div_decide <= 1'b0;
       interp_div_step <= {DIV_STEP_W{1'b0}};
       interp_rem <= {INTERP_REM_W{1'b0}};
       interp_divisor <= {INTERP_REM_W{1'b0}};
+      interp_trial <= {(INTERP_REM_W + 1) {1'b0}};
       interp_quotient <= {(INTERP_QUOT_W - 1) {1'b0}};
     end else begin
       interp_parabola_valid <= interp_searched;
+      interp_parabola_ready <= interp_parabola_valid;
 
-      // n = right - left and d = 2 mid - left - right
+      // n = right - left and l + r
       if (interp_searched) begin
+        interp_num <= interp_num_next;
+        interp_side_sum <= interp_side_sum_next;
+      end
+
+      // |n| and d = 2 mid - left - right
+      if (interp_parabola_valid) begin
         interp_negative <= interp_num[INTERP_NUM_W-1];
         interp_num_abs <= interp_num[INTERP_NUM_W-1] ? (~interp_num[INTERP_MAG_W-1:0] + 1'b1) :
             interp_num[INTERP_MAG_W-1:0];
-        interp_den <= interp_den_next;
+        interp_den <= {1'b0, interp_pick_mid, 1'b0} - {1'b0, interp_side_sum};
       end
 
-      // round(4|n|/d) as floor((8|n| + d) / 2d)
-      if (interp_parabola_valid) begin
+      // round(4|n|/d) as floor((8|n| + d) / 2d), the divisor starting at 8d
+      if (interp_parabola_ready) begin
         interp_div_active <= 1'b1;
+        interp_div_decide <= 1'b0;
         interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b1;
         interp_rem <= {2'b00, interp_num_abs, 3'b000} + {3'b000, interp_den};
-        interp_divisor <= {2'b00, interp_den, 1'b0};
+        interp_divisor <= {interp_den, 3'b000};
         interp_quotient <= {(INTERP_QUOT_W - 1) {1'b0}};
+      end else if (interp_div_active && !interp_div_decide) begin
+        interp_div_decide <= 1'b1;
+        interp_trial <= {1'b0, interp_rem} - {1'b0, interp_divisor};
       end else if (interp_div_active) begin
+        interp_div_decide <= 1'b0;
         interp_quotient <= {interp_quotient[INTERP_QUOT_W-3:0], interp_fits};
+        interp_divisor <= interp_divisor >> 1;
         if (interp_fits) begin
-          interp_rem <= interp_rem - interp_trial_divisor;
+          interp_rem <= interp_trial[INTERP_REM_W-1:0];
         end
         if (interp_div_step == {DIV_STEP_W{1'b0}}) begin
           interp_div_active <= 1'b0;
@@ -537,7 +565,8 @@ module sfu_fpd_interp_core #(
   // position in 1/64 sample, modulo N*64
   // ------------------------------------------------------------------
 
-  wire interp_div_last = interp_div_active && (interp_div_step == {DIV_STEP_W{1'b0}});
+  wire interp_div_last = interp_div_active && interp_div_decide &&
+      (interp_div_step == {DIV_STEP_W{1'b0}});
   wire [INTERP_QUOT_W-1:0] interp_quotient_done = {interp_quotient, interp_fits};
   wire [INTERP_FRAC_W-1:0] interp_fraction_abs = interp_found ? {1'b0, interp_quotient_done} :
       {INTERP_FRAC_W{1'b0}};
@@ -548,21 +577,30 @@ module sfu_fpd_interp_core #(
   wire [POS_W-1:0] interp_position = {interp_base_s1, {TIME_FRAC_W{1'b0}}} +
       {{(POS_W - INTERP_POINT_W - INTERP_STEP_BITS) {1'b0}}, interp_point_taken,
        {INTERP_STEP_BITS{1'b0}}} +
-      {{(POS_W - INTERP_FRAC_W) {interp_fraction[INTERP_FRAC_W-1]}}, interp_fraction};
+      {{(POS_W - INTERP_FRAC_W) {interp_fraction_final[INTERP_FRAC_W-1]}}, interp_fraction_final};
 
+  // The last quotient bit only reaches the fraction register, and the sum
+  // follows a cycle later. Both in one cycle missed the clock.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      interp_finish <= 1'b0;
+      interp_fraction_final <= {INTERP_FRAC_W{1'b0}};
       interp_busy <= 1'b0;
       interp_done <= 1'b0;
       interp_first_path <= {POS_W{1'b0}};
     end else begin
-      interp_done <= interp_div_last;
+      interp_finish <= interp_div_last;
+      if (interp_div_last) begin
+        interp_fraction_final <= interp_fraction;
+      end
+
+      interp_done <= interp_finish;
       if (interp_start) begin
         interp_busy <= 1'b1;
       end else if (interp_done) begin
         interp_busy <= 1'b0;
       end
-      if (interp_div_last) begin
+      if (interp_finish) begin
         interp_first_path <= interp_position;
       end
     end

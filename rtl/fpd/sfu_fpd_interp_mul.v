@@ -1,4 +1,4 @@
-// Signed multiplier over two stages, partial products then their sum
+// Signed multiplier over three stages, partial products, pair sums, product
 
 module sfu_fpd_interp_mul #(
     parameter A_W = 16,
@@ -7,7 +7,7 @@ module sfu_fpd_interp_mul #(
     clk,
     interp_mul_a,
     interp_mul_b,
-    interp_mul_product_s2
+    interp_mul_product_s3
 );
 
   // The second operand is cut into four parts, the top one signed. Two
@@ -22,7 +22,7 @@ module sfu_fpd_interp_mul #(
   input wire clk;
   input wire [A_W-1:0] interp_mul_a;
   input wire [B_W-1:0] interp_mul_b;
-  output reg [PRODUCT_W-1:0] interp_mul_product_s2;
+  output reg [PRODUCT_W-1:0] interp_mul_product_s3;
 
   wire [PARTS*PRODUCT_W-1:0] interp_mul_terms;
 
@@ -59,10 +59,19 @@ module sfu_fpd_interp_mul #(
   };
 
   // recombine
+  // Four terms in one adder missed the clock at the top bits, so we add
+  // them in pairs first.
+  reg [PRODUCT_W-1:0] interp_mul_low_pair_s2;
+  reg [PRODUCT_W-1:0] interp_mul_high_pair_s2;
+
   always @(posedge clk) begin
-    interp_mul_product_s2 <= interp_mul_terms[0+:PRODUCT_W] +
-        interp_mul_terms[PRODUCT_W+:PRODUCT_W] + interp_mul_terms[2*PRODUCT_W+:PRODUCT_W] +
+    interp_mul_low_pair_s2 <= interp_mul_terms[0+:PRODUCT_W] + interp_mul_terms[PRODUCT_W+:PRODUCT_W];
+    interp_mul_high_pair_s2 <= interp_mul_terms[2*PRODUCT_W+:PRODUCT_W] +
         interp_mul_terms[3*PRODUCT_W+:PRODUCT_W];
+  end
+
+  always @(posedge clk) begin
+    interp_mul_product_s3 <= interp_mul_low_pair_s2 + interp_mul_high_pair_s2;
   end
 
 endmodule

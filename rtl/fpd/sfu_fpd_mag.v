@@ -1,11 +1,11 @@
-// Magnitude max(|re|, |im|) + min(|re|, |im|) / 2 of one CIR group, two stages
+// Magnitude max(|re|, |im|) + min(|re|, |im|) / 2 of one CIR group, three stages
 
 module sfu_fpd_mag #(
     parameter FFT_N = 1024
 ) (
     clk,
     fpd_cir_data,
-    fpd_mag_s2
+    fpd_mag_s3
 );
 
   // The shared size list also sizes the accumulator, which we never use.
@@ -20,10 +20,12 @@ module sfu_fpd_mag #(
 
   input wire clk;
   input wire [LANES*CIR_WORD_W-1:0] fpd_cir_data;
-  output reg [LANES*MAG_W-1:0] fpd_mag_s2;
+  output reg [LANES*MAG_W-1:0] fpd_mag_s3;
 
   reg [LANES*CIR_W-1:0] fpd_abs_re_s1;
   reg [LANES*CIR_W-1:0] fpd_abs_im_s1;
+  reg [LANES*CIR_W-1:0] fpd_max_s2;
+  reg [LANES*CIR_W-1:0] fpd_min_s2;
 
   genvar lane;
   generate
@@ -33,8 +35,6 @@ module sfu_fpd_mag #(
       wire [CIR_W-1:0] fpd_abs_re;
       wire [CIR_W-1:0] fpd_abs_im;
       wire fpd_im_bigger;
-      wire [MAG_W-1:0] fpd_im_first;
-      wire [MAG_W-1:0] fpd_re_first;
 
       // absolute values, -2^23 fits the unsigned width
       assign fpd_re = fpd_cir_data[lane*CIR_WORD_W+:CIR_W];
@@ -48,16 +48,20 @@ module sfu_fpd_mag #(
       end
 
       // max plus half the min
-      // Both sums are formed beside the compare, which only picks one, so the
-      // compare and the add do not follow each other.
+      // The compare picks max and min in one stage and the add follows in
+      // the next. Compare and add in one cycle missed the clock.
       assign fpd_im_bigger = (fpd_abs_im_s1[lane*CIR_W+:CIR_W] > fpd_abs_re_s1[lane*CIR_W+:CIR_W]);
-      assign fpd_im_first = {1'b0, fpd_abs_im_s1[lane*CIR_W+:CIR_W]} +
-          ({1'b0, fpd_abs_re_s1[lane*CIR_W+:CIR_W]} >> 1);
-      assign fpd_re_first = {1'b0, fpd_abs_re_s1[lane*CIR_W+:CIR_W]} +
-          ({1'b0, fpd_abs_im_s1[lane*CIR_W+:CIR_W]} >> 1);
 
       always @(posedge clk) begin
-        fpd_mag_s2[lane*MAG_W+:MAG_W] <= fpd_im_bigger ? fpd_im_first : fpd_re_first;
+        fpd_max_s2[lane*CIR_W+:CIR_W] <= fpd_im_bigger ? fpd_abs_im_s1[lane*CIR_W+:CIR_W] :
+            fpd_abs_re_s1[lane*CIR_W+:CIR_W];
+        fpd_min_s2[lane*CIR_W+:CIR_W] <= fpd_im_bigger ? fpd_abs_re_s1[lane*CIR_W+:CIR_W] :
+            fpd_abs_im_s1[lane*CIR_W+:CIR_W];
+      end
+
+      always @(posedge clk) begin
+        fpd_mag_s3[lane*MAG_W+:MAG_W] <= {1'b0, fpd_max_s2[lane*CIR_W+:CIR_W]} +
+            ({1'b0, fpd_min_s2[lane*CIR_W+:CIR_W]} >> 1);
       end
     end
   endgenerate

@@ -237,7 +237,33 @@ module sfu_host_apb #(
   wire [31:0] host_val_code;
 
   // write data merged into the addressed register
-  wire [31:0] host_apb_merged;
+  // each register takes only its own fields of its merge
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] host_merged_ctrl;
+  wire [31:0] host_merged_irq_enable;
+  wire [31:0] host_merged_fe_cfg;
+  wire [31:0] host_merged_acq_cfg0;
+  wire [31:0] host_merged_acq_cfg1;
+  wire [31:0] host_merged_acq_cfg2;
+  wire [31:0] host_merged_fpd_cfg;
+  wire [31:0] host_merged_ant_delay;
+  wire [31:0] host_merged_tx_cfg;
+  wire [31:0] host_merged_rx_tag;
+  wire [31:0] host_merged_time_load_lo;
+  wire [31:0] host_merged_time_load_hi;
+  wire [31:0] host_merged_tx_time_lo;
+  wire [31:0] host_merged_tx_time_hi;
+  wire [31:0] host_merged_trk_alpha;
+  wire [31:0] host_merged_trk_beta;
+  wire [31:0] host_merged_trk_dt_limit;
+  wire [31:0] host_merged_pres_time_lo;
+  wire [31:0] host_merged_pres_time_hi;
+  wire [31:0] host_merged_rng_cmd;
+  wire [31:0] host_merged_rng_rx1;
+  wire [31:0] host_merged_rng_tx2;
+  wire [31:0] host_merged_rng_rx3;
+  wire [31:0] host_merged_rng_hi;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire host_code_guard;
   wire [IRQ_W-1:0] host_irq_set;
@@ -452,8 +478,34 @@ module sfu_host_apb #(
   assign host_val_rx_cfo = {{(32 - NCO_W) {fe_nco_word[NCO_W-1]}}, fe_nco_word};
   assign host_val_code = host_code[host_apb_code_index*32+:32];
 
-  // byte-strobe merge into the addressed register
-  assign host_apb_merged = (prdata & ~host_apb_mask) | (pwdata & host_apb_mask);
+  // byte-strobe merges
+  // Every register merges the strobed bytes with its own image, which is
+  // what the read mux returns at its address. Taking the read mux would put
+  // the whole address decode in front of the registers.
+  assign host_merged_ctrl = (host_val_ctrl & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_irq_enable = (host_val_irq_enable & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_fe_cfg = (host_val_fe_cfg & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_acq_cfg0 = (host_val_acq_cfg0 & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_acq_cfg1 = (host_val_acq_cfg1 & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_acq_cfg2 = (host_val_acq_cfg2 & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_fpd_cfg = (host_val_fpd_cfg & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_ant_delay = (host_val_ant_delay & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_tx_cfg = (host_val_tx_cfg & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_rx_tag = (host_val_rx_tag & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_time_load_lo = (host_val_time_load_lo & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_time_load_hi = (host_val_time_load_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_tx_time_lo = (host_reg_tx_time_lo & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_tx_time_hi = (host_val_tx_time_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_trk_alpha = (host_val_trk_alpha & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_trk_beta = (host_val_trk_beta & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_trk_dt_limit = (cfg_trk_dt_limit & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_pres_time_lo = (host_reg_pres_time_lo & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_pres_time_hi = (host_val_pres_time_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_rng_cmd = (host_val_rng_cmd & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_rng_rx1 = (host_reg_rng_rx1 & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_rng_tx2 = (host_reg_rng_tx2 & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_rng_rx3 = (host_reg_rng_rx3 & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_rng_hi = (host_val_rng_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
 
   // read/write configuration
   always @(posedge clk or negedge rst_n) begin
@@ -495,87 +547,87 @@ module sfu_host_apb #(
       host_reg_rng_hi <= 24'd0;
     end else if (host_apb_commit_write) begin
       if (host_apb_hit_ctrl) begin
-        host_reg_ctrl <= host_apb_merged[1:0];
+        host_reg_ctrl <= host_merged_ctrl[1:0];
       end
       if (host_apb_hit_irq_enable) begin
-        host_reg_irq_enable <= host_apb_merged[IRQ_W-1:0];
+        host_reg_irq_enable <= host_merged_irq_enable[IRQ_W-1:0];
       end
       if (host_apb_hit_fe_cfg) begin
-        cfg_dc_shift <= host_apb_merged[FE_CFG_DC_SHIFT_LSB+:FE_CFG_DC_SHIFT_W];
-        cfg_gain <= host_apb_merged[FE_CFG_GAIN_LSB+:FE_CFG_GAIN_W];
+        cfg_dc_shift <= host_merged_fe_cfg[FE_CFG_DC_SHIFT_LSB+:FE_CFG_DC_SHIFT_W];
+        cfg_gain <= host_merged_fe_cfg[FE_CFG_GAIN_LSB+:FE_CFG_GAIN_W];
       end
       if (host_apb_hit_acq_cfg0) begin
-        cfg_det_factor  <= host_apb_merged[ACQ_CFG0_DET_FACTOR_LSB+:ACQ_CFG0_DET_FACTOR_W];
-        cfg_det_symbols <= host_apb_merged[ACQ_CFG0_DET_SYMBOLS_LSB+:ACQ_CFG0_DET_SYMBOLS_W];
-        cfg_cfo_symbols <= host_apb_merged[ACQ_CFG0_CFO_SYMBOLS_LSB+:ACQ_CFG0_CFO_SYMBOLS_W];
-        cfg_drift_ratio <= host_apb_merged[ACQ_CFG0_DRIFT_RATIO_LSB+:ACQ_CFG0_DRIFT_RATIO_W];
+        cfg_det_factor  <= host_merged_acq_cfg0[ACQ_CFG0_DET_FACTOR_LSB+:ACQ_CFG0_DET_FACTOR_W];
+        cfg_det_symbols <= host_merged_acq_cfg0[ACQ_CFG0_DET_SYMBOLS_LSB+:ACQ_CFG0_DET_SYMBOLS_W];
+        cfg_cfo_symbols <= host_merged_acq_cfg0[ACQ_CFG0_CFO_SYMBOLS_LSB+:ACQ_CFG0_CFO_SYMBOLS_W];
+        cfg_drift_ratio <= host_merged_acq_cfg0[ACQ_CFG0_DRIFT_RATIO_LSB+:ACQ_CFG0_DRIFT_RATIO_W];
       end
       if (host_apb_hit_acq_cfg1) begin
-        cfg_acc_symbols <= host_apb_merged[ACQ_CFG1_ACC_SYMBOLS_LSB+:ACQ_CFG1_ACC_SYMBOLS_W];
-        cfg_min_acc <= host_apb_merged[ACQ_CFG1_MIN_ACC_LSB+:ACQ_CFG1_MIN_ACC_W];
+        cfg_acc_symbols <= host_merged_acq_cfg1[ACQ_CFG1_ACC_SYMBOLS_LSB+:ACQ_CFG1_ACC_SYMBOLS_W];
+        cfg_min_acc <= host_merged_acq_cfg1[ACQ_CFG1_MIN_ACC_LSB+:ACQ_CFG1_MIN_ACC_W];
       end
       if (host_apb_hit_acq_cfg2) begin
-        cfg_marker_frac <= host_apb_merged[ACQ_CFG2_MARKER_FRAC_LSB+:ACQ_CFG2_MARKER_FRAC_W];
-        cfg_guard <= host_apb_merged[ACQ_CFG2_GUARD_LSB+:INDEX_W];
+        cfg_marker_frac <= host_merged_acq_cfg2[ACQ_CFG2_MARKER_FRAC_LSB+:ACQ_CFG2_MARKER_FRAC_W];
+        cfg_guard <= host_merged_acq_cfg2[ACQ_CFG2_GUARD_LSB+:INDEX_W];
       end
       if (host_apb_hit_fpd_cfg) begin
-        cfg_noise_factor <= host_apb_merged[FPD_CFG_NOISE_FACTOR_LSB+:FPD_CFG_NOISE_FACTOR_W];
-        cfg_peak_frac <= host_apb_merged[FPD_CFG_PEAK_FRAC_LSB+:FPD_CFG_PEAK_FRAC_W];
-        cfg_search_back <= host_apb_merged[FPD_CFG_SEARCH_BACK_LSB+:INDEX_W];
+        cfg_noise_factor <= host_merged_fpd_cfg[FPD_CFG_NOISE_FACTOR_LSB+:FPD_CFG_NOISE_FACTOR_W];
+        cfg_peak_frac <= host_merged_fpd_cfg[FPD_CFG_PEAK_FRAC_LSB+:FPD_CFG_PEAK_FRAC_W];
+        cfg_search_back <= host_merged_fpd_cfg[FPD_CFG_SEARCH_BACK_LSB+:INDEX_W];
       end
       if (host_apb_hit_ant_delay) begin
-        cfg_ant_delay_rx <= host_apb_merged[ANT_DELAY_RX_LSB+:ANT_DELAY_RX_W];
-        cfg_ant_delay_tx <= host_apb_merged[ANT_DELAY_TX_LSB+:ANT_DELAY_TX_W];
+        cfg_ant_delay_rx <= host_merged_ant_delay[ANT_DELAY_RX_LSB+:ANT_DELAY_RX_W];
+        cfg_ant_delay_tx <= host_merged_ant_delay[ANT_DELAY_TX_LSB+:ANT_DELAY_TX_W];
       end
       if (host_apb_hit_tx_cfg) begin
-        cfg_turnaround <= host_apb_merged[TX_CFG_TURNAROUND_LSB+:TX_CFG_TURNAROUND_W];
+        cfg_turnaround <= host_merged_tx_cfg[TX_CFG_TURNAROUND_LSB+:TX_CFG_TURNAROUND_W];
       end
       if (host_apb_hit_rx_tag) begin
-        host_reg_rx_tag <= host_apb_merged[RX_TAG_TAG_LSB+:RX_TAG_TAG_W];
+        host_reg_rx_tag <= host_merged_rx_tag[RX_TAG_TAG_LSB+:RX_TAG_TAG_W];
       end
       if (host_apb_hit_time_load_lo) begin
-        host_reg_time_load_lo <= host_apb_merged[TIME_LOAD_LO_LSB+:TIME_LOAD_LO_W];
+        host_reg_time_load_lo <= host_merged_time_load_lo[TIME_LOAD_LO_LSB+:TIME_LOAD_LO_W];
       end
       if (host_apb_hit_time_load_hi) begin
-        host_reg_time_load_hi <= host_apb_merged[TIME_HI_LSB+:TIME_HI_W];
+        host_reg_time_load_hi <= host_merged_time_load_hi[TIME_HI_LSB+:TIME_HI_W];
       end
       if (host_apb_hit_tx_time_lo) begin
-        host_reg_tx_time_lo <= host_apb_merged;
+        host_reg_tx_time_lo <= host_merged_tx_time_lo;
       end
       if (host_apb_hit_tx_time_hi) begin
-        host_reg_tx_time_hi <= host_apb_merged[TIME_HI_LSB+:TIME_HI_W];
+        host_reg_tx_time_hi <= host_merged_tx_time_hi[TIME_HI_LSB+:TIME_HI_W];
       end
       if (host_apb_hit_trk_alpha) begin
-        cfg_trk_alpha <= host_apb_merged[TRK_ALPHA_LSB+:TRK_ALPHA_W];
+        cfg_trk_alpha <= host_merged_trk_alpha[TRK_ALPHA_LSB+:TRK_ALPHA_W];
       end
       if (host_apb_hit_trk_beta) begin
-        cfg_trk_beta <= host_apb_merged[TRK_BETA_LSB+:TRK_BETA_W];
+        cfg_trk_beta <= host_merged_trk_beta[TRK_BETA_LSB+:TRK_BETA_W];
       end
       if (host_apb_hit_trk_dt_limit) begin
-        cfg_trk_dt_limit <= host_apb_merged;
+        cfg_trk_dt_limit <= host_merged_trk_dt_limit;
       end
       if (host_apb_hit_pres_time_lo) begin
-        host_reg_pres_time_lo <= host_apb_merged;
+        host_reg_pres_time_lo <= host_merged_pres_time_lo;
       end
       if (host_apb_hit_pres_time_hi) begin
-        host_reg_pres_time_hi <= host_apb_merged[TIME_HI_LSB+:TIME_HI_W];
-        host_reg_tp <= {host_apb_merged[TIME_HI_LSB+:TIME_HI_W], host_reg_pres_time_lo};
+        host_reg_pres_time_hi <= host_merged_pres_time_hi[TIME_HI_LSB+:TIME_HI_W];
+        host_reg_tp <= {host_merged_pres_time_hi[TIME_HI_LSB+:TIME_HI_W], host_reg_pres_time_lo};
       end
       if (host_apb_hit_rng_cmd) begin
-        host_reg_rng_ctrl <= host_apb_merged[RNG_CMD_CTRL_LSB+:RNG_CMD_CTRL_W];
-        host_reg_rng_tags <= host_apb_merged[RNG_CMD_POLL_TAG_LSB+:3*TAG_W];
+        host_reg_rng_ctrl <= host_merged_rng_cmd[RNG_CMD_CTRL_LSB+:RNG_CMD_CTRL_W];
+        host_reg_rng_tags <= host_merged_rng_cmd[RNG_CMD_POLL_TAG_LSB+:3*TAG_W];
       end
       if (host_apb_hit_rng_rx1) begin
-        host_reg_rng_rx1 <= host_apb_merged;
+        host_reg_rng_rx1 <= host_merged_rng_rx1;
       end
       if (host_apb_hit_rng_tx2) begin
-        host_reg_rng_tx2 <= host_apb_merged;
+        host_reg_rng_tx2 <= host_merged_rng_tx2;
       end
       if (host_apb_hit_rng_rx3) begin
-        host_reg_rng_rx3 <= host_apb_merged;
+        host_reg_rng_rx3 <= host_merged_rng_rx3;
       end
       if (host_apb_hit_rng_hi) begin
-        host_reg_rng_hi <= host_apb_merged[23:0];
+        host_reg_rng_hi <= host_merged_rng_hi[23:0];
       end
     end
   end
@@ -666,9 +718,9 @@ module sfu_host_apb #(
       host_cmd_poll_tag <= host_val_rng_cmd[RNG_CMD_POLL_TAG_LSB+:RNG_CMD_POLL_TAG_W];
       host_cmd_reply_tag <= host_val_rng_cmd[RNG_CMD_REPLY_TAG_LSB+:RNG_CMD_REPLY_TAG_W];
       host_cmd_final_tag <= host_val_rng_cmd[RNG_CMD_FINAL_TAG_LSB+:RNG_CMD_FINAL_TAG_W];
-      host_cmd_rx1 <= {host_apb_merged[RNG_HI_RX1_LSB+:RNG_HI_RX1_W], host_reg_rng_rx1};
-      host_cmd_tx2 <= {host_apb_merged[RNG_HI_TX2_LSB+:RNG_HI_TX2_W], host_reg_rng_tx2};
-      host_cmd_rx3 <= {host_apb_merged[RNG_HI_RX3_LSB+:RNG_HI_RX3_W], host_reg_rng_rx3};
+      host_cmd_rx1 <= {host_merged_rng_hi[RNG_HI_RX1_LSB+:RNG_HI_RX1_W], host_reg_rng_rx1};
+      host_cmd_tx2 <= {host_merged_rng_hi[RNG_HI_TX2_LSB+:RNG_HI_TX2_W], host_reg_rng_tx2};
+      host_cmd_rx3 <= {host_merged_rng_hi[RNG_HI_RX3_LSB+:RNG_HI_RX3_W], host_reg_rng_rx3};
       host_cmd_tp <= host_reg_tp;
     end else if (host_cmd_taken) begin
       host_cmd_valid <= 1'b0;

@@ -17,6 +17,10 @@ localparam GROUP_SUM_W = MAG_W + LANE_W;
 // threshold, factor in Q4.4 and fraction in Q0.8
 localparam THRESH_W = MAG_W + 4;
 localparam FACTOR_HALF_W = FACTOR_W / 2;
+localparam FACTOR_SLICES = 4;
+localparam FACTOR_SLICE_W = FACTOR_W / FACTOR_SLICES;
+localparam SLICE_PRODUCT_W = MAG_W + FACTOR_SLICE_W;
+localparam PART_PRODUCT_W = MAG_W + FACTOR_HALF_W;
 
 // peak magnitude on the port keeps the top PEAK_W bits
 localparam PEAK_SHIFT = MAG_W - PEAK_W;
@@ -25,11 +29,11 @@ localparam PEAK_SHIFT = MAG_W - PEAK_W;
 localparam SEARCH_BACK_DEFAULT = FFT_N / 8;
 
 // pipeline depths in cycles
-localparam MAG_LAT = 2;
+localparam MAG_LAT = 3;
 localparam META_LAT = CIR_RD_LAT + MAG_LAT;
 localparam TREE_LAT = LANE_W;
 localparam STATS_DRAIN = META_LAT + TREE_LAT + 3;
-localparam THRESH_CYCLES = 3;
+localparam THRESH_CYCLES = 4;
 localparam SEARCH_DRAIN = META_LAT + 2;
 localparam DRAIN_W = 5;
 localparam READS_W = GROUP_W + 2;

@@ -43,8 +43,8 @@ localparam INTERP_QUOT_W = 3;
 localparam INTERP_FRAC_W = INTERP_QUOT_W + 1;
 
 // pipeline, table and multiplier lanes then the shared squarer
-localparam INTERP_MUL_LAT = 2;
+localparam INTERP_MUL_LAT = 3;
 localparam INTERP_LANE_LAT = 1 + INTERP_MUL_LAT + 1;
 localparam INTERP_SQUARE_LAT = INTERP_MUL_LAT + 2;
-localparam INTERP_LATENCY = 4 + 2 * INTERP_POINTS + INTERP_LANE_LAT + 1 + INTERP_SQUARE_LAT + 2 +
-    INTERP_QUOT_W;
+localparam INTERP_LATENCY = 4 + 2 * INTERP_POINTS + INTERP_LANE_LAT + 1 + INTERP_SQUARE_LAT + 3 +
+    2 * INTERP_QUOT_W + 1;
