@@ -166,7 +166,10 @@ CIR readout
 
 An RX result with ``tsu_rx_result_cir`` high, while ``CIR_CAPTURE`` is set,
 starts a packet. We sample ``fft_cir_scale`` and ``fft_cir_sat`` in that
-cycle, so the engine must hold them until the RX result. The start goes into
+cycle, so the engine must hold them until the RX result. The accumulator
+saturation flag comes with the result itself (bit 19 of the entry) and goes
+into the header as ``tdata[25]``, beside the engine's flag in
+``tdata[24]``. The start goes into
 a one-entry slot and the packet begins once the previous packet has left
 the readout's beat source. ``host_readout_busy`` is high from the cycle
 after the start. An RX result that finds the slot still occupied starts no
@@ -236,7 +239,8 @@ every cycle. It covers reset values, read/write, write-only and
 write-1-to-clear behaviour, every ``pslverr`` case, byte strobes, each code
 guard source, request pulse timing, commands against a stalling ranging unit,
 FIFO pushes, pops, overflow and flush with their same-cycle cases, interrupt
-set against clear, full and truncated packets at random backpressure, a
+set against clear, full and truncated packets at random backpressure with
+the header's accumulator flag checked against bit 19 of its entry, a
 queued packet, a reset in mid-traffic and an access in the first cycle after
 reset. The bound checker ``sfu_host_checker`` asserts the APB and
 AXI4-Stream rules, the command handshake, the FIFO level bounds and the
@@ -245,5 +249,6 @@ non-zero on a failure. It runs at the default build and at N = 256 with one
 controller and a FIFO of four entries, also from a random initial state.
 
 ``dv/scripts/check_regs.py`` compares ``sw/sfu_regs.h`` with
-``rtl/include/sfu_regs.vh`` and fails on any offset, field position, width
-or mask that differs.
+``rtl/include/sfu_regs.vh`` and with the result entry fields of
+``rtl/include/sfu_defs.vh`` that lie in ``FIFO_DATA0``, and fails on any
+offset, field position, width or mask that differs.

@@ -349,6 +349,8 @@ Results are 128-bit entries read through ``FIFO_DATA0`` to ``FIFO_DATA3``.
      - Tag
    * - 18:16
      - Controller
+   * - 19
+     - Accumulator saturated (RX entries with status ``OK`` or ``RX_NO_PATH`` only)
    * - 71:32
      - Time
    * - 95:72
@@ -384,6 +386,16 @@ Results are 128-bit entries read through ``FIFO_DATA0`` to ``FIFO_DATA3``.
      - Tp
      - v[31:8] (0 without state)
      - pr (0 without state)
+
+Bit 19 is set when at least one add of the frame's accumulation saturated
+an accumulator word. The flag is cleared by the first accumulated symbol of
+a frame and sampled at the end of the frame, so it covers exactly the
+symbols behind that frame's CIR. A set bit means the CIR, and with it the
+first path, may be distorted. It is reported only in RX entries whose CIR
+was computed (status ``OK`` or ``RX_NO_PATH``) and is 0 in every other RX
+entry and in TX, RANGE and PREDICT entries. For example, an RX entry whose
+word 0 (``FIFO_DATA0``) reads 0x0008_2301 is an RX result with status
+``OK`` and tag 0x23 whose accumulator saturated.
 
 The FIFO never stalls a producer. Up to three results can arrive in one
 cycle, and they enter in the order RX, TX, tracker. A result that finds no
@@ -620,11 +632,12 @@ When ``CIR_CAPTURE`` is set, every RX result whose CIR is in the engine
 memory (status ``OK`` or ``RX_NO_PATH``) starts a packet on the
 AXI4-Stream port. The first beat is a header, marked by ``tuser[0]``, with
 the RX tag in ``tdata[7:0]``, the RX status in ``tdata[11:8]``, the CIR scale
-exponent E in ``tdata[20:16]``, the engine saturation flag in ``tdata[24]`` and
-N in ``tdata[47:32]``. E is a 5-bit two's complement number, and a 16-bit
-stream sample times 2^(E + 8) is the circular correlation of the
-accumulator words with the zero-stuffed code. Saturation of the accumulator
-itself is not reported. N/2 data beats follow. Beat m carries CIR sample 2m
+exponent E in ``tdata[20:16]``, the engine saturation flag in ``tdata[24]``,
+the accumulator saturation flag in ``tdata[25]`` and N in ``tdata[47:32]``.
+E is a 5-bit two's complement number, and a 16-bit stream sample times
+2^(E + 8) is the circular correlation of the accumulator words with the
+zero-stuffed code. The accumulator saturation flag is bit 19 of the RX
+result that started the packet. N/2 data beats follow. Beat m carries CIR sample 2m
 in ``tdata[31:0]`` and sample 2m + 1 in ``tdata[63:32]``, each as
 {Q[15:0], I[15:0]}, the 24-bit CIR component rounded to its top 16 bits and
 saturated. ``tlast`` marks the last beat. ``tready`` may stall the stream

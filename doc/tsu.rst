@@ -128,6 +128,14 @@ divider gives one quotient bit per cycle, so S̄64 is ready 24 cycles after
 
 The result also carries 2D = 2 × jm − (Kused − 1) as a 16-bit signed value.
 
+We also sample ``acq_acc_sat`` with ``acq_frame_done``. Acquisition clears
+it with the first accumulated symbol of a frame and sets it on any
+saturating add of that frame, so it tells whether the CIR behind this
+result was built from a saturated accumulator. It goes into bit 19 of the
+``OK`` and ``RX_NO_PATH`` results (``ENTRY_ACC_SAT_BIT``), the two whose
+CIR was computed. Every other RX result has bit 19 at 0, and so has every
+TX result.
+
 .. list-table::
    :header-rows: 1
 
@@ -182,5 +190,8 @@ refusal while pending and in flight, abort, the suspension window
 launch cycle, a 1,024-symbol frame across the 2^40 wrap, the RX timestamp
 with random and extreme slip sums (exact halves included) and b0 near the
 wrap, every RX error path, tag loads, stale lookups and a lookup in the
-cycle of a buffer write. The bound checker ``sfu_tsu_checker`` adds the
+cycle of a buffer write. ``acq_acc_sat`` is drawn at random for every
+frame, and bit 19 of every RX result is checked against the flag of the
+frame the model took. The test fails unless both values of the flag were
+checked. The bound checker ``sfu_tsu_checker`` adds the
 DAC, result and hold-register assertions.

@@ -280,6 +280,23 @@
 #define SFU_FIFO_STATUS_OVERFLOW_BIT 16u
 #define SFU_FIFO_STATUS_OVERFLOW_MASK (1u << SFU_FIFO_STATUS_OVERFLOW_BIT)
 
+/* result entry, word 0 (FIFO_DATA0) */
+#define SFU_ENTRY_TYPE_LSB 0u
+#define SFU_ENTRY_TYPE_W 4u
+#define SFU_ENTRY_TYPE_MASK (((1u << SFU_ENTRY_TYPE_W) - 1u) << SFU_ENTRY_TYPE_LSB)
+#define SFU_ENTRY_STATUS_LSB 4u
+#define SFU_ENTRY_STATUS_W 4u
+#define SFU_ENTRY_STATUS_MASK (((1u << SFU_ENTRY_STATUS_W) - 1u) << SFU_ENTRY_STATUS_LSB)
+#define SFU_ENTRY_TAG_LSB 8u
+#define SFU_ENTRY_TAG_W 8u
+#define SFU_ENTRY_TAG_MASK (((1u << SFU_ENTRY_TAG_W) - 1u) << SFU_ENTRY_TAG_LSB)
+#define SFU_ENTRY_CTRL_LSB 16u
+#define SFU_ENTRY_CTRL_W 3u
+#define SFU_ENTRY_CTRL_MASK (((1u << SFU_ENTRY_CTRL_W) - 1u) << SFU_ENTRY_CTRL_LSB)
+/* accumulator saturated, RX entries with status OK or RX_NO_PATH only */
+#define SFU_ENTRY_ACC_SAT_BIT 19u
+#define SFU_ENTRY_ACC_SAT_MASK (1u << SFU_ENTRY_ACC_SAT_BIT)
+
 /* CODE words */
 #define SFU_CODE_CHIPS_PER_WORD 16u
 

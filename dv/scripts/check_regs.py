@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Checks that the C register header agrees with the RTL register include."""
+"""Checks that the C register header agrees with the RTL register include and
+the result entry fields of the block-wide include."""
 
 import argparse
 import re
@@ -7,6 +8,14 @@ import sys
 
 # Fields whose width is log2 N, which only the C header can name
 LOG2N_FIELDS = ("ACQ_CFG2_GUARD", "FPD_CFG_SEARCH_BACK")
+
+# Result entry fields of FIFO_DATA0 and the RTL widths they take
+ENTRY_WIDTHS = {
+    "ENTRY_TYPE": "RES_TYPE_W",
+    "ENTRY_STATUS": "RES_STATUS_W",
+    "ENTRY_TAG": "TAG_W",
+    "ENTRY_CTRL": "CTRL_ID_W",
+}
 
 
 def verilog_value(text):
@@ -18,7 +27,8 @@ def verilog_value(text):
     return int(text, 10)
 
 
-def read_include(path):
+def read_include(path, wanted=None):
+    """Values of the include's constants, or only of those that wanted accepts."""
     values = {}
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
@@ -28,7 +38,8 @@ def read_include(path):
             match = re.fullmatch(r"localparam\s+(\w+)\s*=\s*([^;]+);", line)
             if not match:
                 sys.exit(f"{path}:{number}: cannot read '{line}'")
-            values[match.group(1)] = verilog_value(match.group(2))
+            if wanted is None or wanted(match.group(1)):
+                values[match.group(1)] = verilog_value(match.group(2))
     return values
 
 
@@ -70,6 +81,7 @@ def c_name(name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--include", default="rtl/include/sfu_regs.vh")
+    parser.add_argument("--defs", default="rtl/include/sfu_defs.vh")
     parser.add_argument("--header", default="sw/sfu_regs.h")
     parser.add_argument("--log2n", type=int, default=10)
     args = parser.parse_args()
@@ -102,6 +114,32 @@ def main():
                 checked.add(f"SFU_{base}_W")
                 if evaluate(f"SFU_{base}_W", macros, args.log2n) != args.log2n:
                     problems.append(f"SFU_{base}_W is not log2 N")
+    # result entry fields in word 0, from the block-wide include
+    defs = read_include(args.defs, lambda name: name.startswith("ENTRY_") or
+                        name in ENTRY_WIDTHS.values())
+    for name, value in defs.items():
+        if not name.startswith("ENTRY_") or not name.endswith(("_BIT", "_LSB")) or value >= 32:
+            continue
+        macro = c_name(name)
+        checked.add(macro)
+        if macro not in macros:
+            problems.append(f"{macro} missing from the header")
+        elif evaluate(macro, macros, args.log2n) != value:
+            problems.append(f"{macro} is {macros[macro]}, the RTL has {value}")
+        base = name[:-4]
+        if name.endswith("_BIT"):
+            fields[base] = (value, 1)
+        elif base not in ENTRY_WIDTHS:
+            problems.append(f"{name} has no width to check against")
+        else:
+            width = defs[ENTRY_WIDTHS[base]]
+            fields[base] = (value, width)
+            checked.add(f"SFU_{base}_W")
+            if f"SFU_{base}_W" not in macros:
+                problems.append(f"SFU_{base}_W missing from the header")
+            elif evaluate(f"SFU_{base}_W", macros, args.log2n) != width:
+                problems.append(f"SFU_{base}_W is {macros[f'SFU_{base}_W']}, the RTL has {width}")
+
     for base, (lsb, width) in fields.items():
         macro = f"SFU_{base}_MASK"
         checked.add(macro)

@@ -290,16 +290,29 @@ module tb_tsu;
     $error("cycle %0d: %s", cycle, what);
   endtask
 
+  // accumulator saturation of the frame that the detector works on
+  bit m_frame_acc_sat;
+  int acc_sat_checks[2];
+
   task automatic compare_result(string side, logic [ENTRY_W-1:0] got, bit got_cir,
                                 ref tsu_result queue[$]);
     tsu_result want;
+    logic [ENTRY_W-1:0] want_entry;
     checks++;
     if (queue.size() == 0) begin
       fail($sformatf("%s result %h with none expected", side, got));
       return;
     end
     want = queue.pop_front();
-    if (got !== want.entry()) fail($sformatf("%s result %h, expected %h", side, got, want.entry()));
+    want_entry = want.entry();
+
+    // only entries whose CIR was computed carry the flag
+    if ((side == "RX") && want.cir) begin
+      want_entry[ENTRY_ACC_SAT_BIT] = m_frame_acc_sat;
+      acc_sat_checks[m_frame_acc_sat]++;
+    end
+
+    if (got !== want_entry) fail($sformatf("%s result %h, expected %h", side, got, want_entry));
     if ((side == "RX") && (got_cir !== want.cir)) fail("RX result CIR flag");
   endtask
 
@@ -317,6 +330,11 @@ module tb_tsu;
     now = sys_time;
 
     if (rst_n) begin
+      // a good frame end takes the flag, a receive reset in that cycle drops the frame
+      if (acq_frame_done && (acq_frame_status == ST_OK) && !host_rx_reset) begin
+        m_frame_acc_sat = acq_acc_sat;
+      end
+
       // lookup outputs one cycle after the request
       if (lookup_due) begin
         checks++;
@@ -524,7 +542,7 @@ module tb_tsu;
     acq_b0_time <= b0[TIME_W-1:0];
     acq_marker_symbol <= marker[SYM_COUNT_W-1:0];
     acq_acc_count <= count[SYM_COUNT_W-1:0];
-    acq_acc_sat <= 1'b0;
+    acq_acc_sat <= 1'($urandom_range(0, 1));
     acq_slip_sum <= slip_sum[SLIP_SUM_W-1:0];
     @(posedge clk);
     acq_frame_done <= 1'b0;
@@ -855,8 +873,13 @@ module tb_tsu;
     wait_cycles(20);
     if (tx_expected.size() != 0) fail($sformatf("%0d TX results missing", tx_expected.size()));
     if (rx_expected.size() != 0) fail($sformatf("%0d RX results missing", rx_expected.size()));
+    if ((acc_sat_checks[0] == 0) || (acc_sat_checks[1] == 0)) begin
+      fail($sformatf("accumulator saturation checked %0d times clear and %0d times set",
+                     acc_sat_checks[0], acc_sat_checks[1]));
+    end
     if (errors == 0)
-      $display("PASS tb_tsu FFT_N=%0d: %0d checks, %0d launches", FFT_N, checks, launches);
+      $display("PASS tb_tsu FFT_N=%0d: %0d checks, %0d launches, %0d of %0d CIR results saturated",
+               FFT_N, checks, launches, acc_sat_checks[1], acc_sat_checks[0] + acc_sat_checks[1]);
     else $display("FAIL tb_tsu FFT_N=%0d: %0d errors", FFT_N, errors);
     $finish;
   end
