@@ -7,127 +7,230 @@ module sfu_host #(
     parameter ACC_WIDTH = 20,
     parameter FIFO_DEPTH = 16
 ) (
-    input wire clk,
-    input wire rst_n,
+    clk,
+    rst_n,
 
-    // APB4
-    input wire psel,
-    input wire penable,
-    input wire pwrite,
-    input wire [11:0] paddr,
-    input wire [31:0] pwdata,
-    input wire [3:0] pstrb,
-    // protection attributes carry no meaning here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [2:0] pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [31:0] prdata,
-    output wire pready,
-    output wire pslverr,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
 
-    // AXI4-Stream CIR readout
-    output wire m_axis_tvalid,
-    input wire m_axis_tready,
-    output wire [63:0] m_axis_tdata,
-    output wire m_axis_tlast,
-    output wire [1:0] m_axis_tuser,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tlast,
+    m_axis_tuser,
 
-    output wire irq,
+    irq,
 
-    // time and carrier
-    input wire [39:0] sys_time,
-    input wire [27:0] fe_nco_word,
-    input wire [15:0] fpd_peak_mag,
-    input wire [$clog2(FFT_N)-1:0] fpd_peak_index,
+    sys_time,
+    fe_nco_word,
+    fpd_peak_mag,
+    fpd_peak_index,
 
-    // configuration
-    output wire cfg_rx_enable,
-    output wire [3:0] cfg_dc_shift,
-    output wire [7:0] cfg_gain,
-    output wire [7:0] cfg_det_factor,
-    output wire [3:0] cfg_det_symbols,
-    output wire [3:0] cfg_cfo_symbols,
-    output wire [15:0] cfg_drift_ratio,
-    output wire [10:0] cfg_acc_symbols,
-    output wire [10:0] cfg_min_acc,
-    output wire [7:0] cfg_marker_frac,
-    output wire [$clog2(FFT_N)-1:0] cfg_guard,
-    output wire [7:0] cfg_noise_factor,
-    output wire [7:0] cfg_peak_frac,
-    output wire [$clog2(FFT_N)-1:0] cfg_search_back,
-    output wire [15:0] cfg_ant_delay_rx,
-    output wire [15:0] cfg_ant_delay_tx,
-    output wire [15:0] cfg_turnaround,
-    output wire [15:0] cfg_trk_alpha,
-    output wire [15:0] cfg_trk_beta,
-    output wire [31:0] cfg_trk_dt_limit,
+    cfg_rx_enable,
+    cfg_dc_shift,
+    cfg_gain,
+    cfg_det_factor,
+    cfg_det_symbols,
+    cfg_cfo_symbols,
+    cfg_drift_ratio,
+    cfg_acc_symbols,
+    cfg_min_acc,
+    cfg_marker_frac,
+    cfg_guard,
+    cfg_noise_factor,
+    cfg_peak_frac,
+    cfg_search_back,
+    cfg_ant_delay_rx,
+    cfg_ant_delay_tx,
+    cfg_turnaround,
+    cfg_trk_alpha,
+    cfg_trk_beta,
+    cfg_trk_dt_limit,
 
-    // code and requests
-    output wire [FFT_N/2-1:0] host_code,
-    output wire host_code_commit,
-    output wire host_rx_reset,
-    output wire host_tx_abort,
-    output wire [CTRL_COUNT-1:0] host_trk_clear,
-    output wire host_tb_load,
-    output wire [32:0] host_tb_load_value,
-    output wire host_rx_tag_load,
-    output wire [7:0] host_rx_tag_value,
-    output wire host_tx_req,
-    output wire [39:0] host_tx_time,
-    output wire [10:0] host_tx_symbols,
-    output wire [7:0] host_tx_tag,
+    host_code,
+    host_code_commit,
+    host_rx_reset,
+    host_tx_abort,
+    host_trk_clear,
+    host_tb_load,
+    host_tb_load_value,
+    host_rx_tag_load,
+    host_rx_tag_value,
+    host_tx_req,
+    host_tx_time,
+    host_tx_symbols,
+    host_tx_tag,
 
-    // command stream to ranging
-    output wire host_cmd_valid,
-    input wire rng_cmd_ready,
-    output wire host_cmd_type,
-    output wire [2:0] host_cmd_ctrl,
-    output wire [CTRL_COUNT-1:0] host_cmd_mask,
-    output wire [7:0] host_cmd_poll_tag,
-    output wire [7:0] host_cmd_reply_tag,
-    output wire [7:0] host_cmd_final_tag,
-    output wire [39:0] host_cmd_rx1,
-    output wire [39:0] host_cmd_tx2,
-    output wire [39:0] host_cmd_rx3,
-    output wire [39:0] host_cmd_tp,
+    host_cmd_valid,
+    rng_cmd_ready,
+    host_cmd_type,
+    host_cmd_ctrl,
+    host_cmd_mask,
+    host_cmd_poll_tag,
+    host_cmd_reply_tag,
+    host_cmd_final_tag,
+    host_cmd_rx1,
+    host_cmd_tx2,
+    host_cmd_rx3,
+    host_cmd_tp,
 
-    // unit status
-    input wire [2:0] acq_state,
-    input wire acq_busy,
-    input wire fft_busy,
-    input wire fft_spectrum_busy,
-    input wire fft_mem_request,
-    input wire [4:0] fft_cir_scale,
-    input wire fft_cir_sat,
-    input wire fpd_busy,
-    input wire tsu_tx_pending,
-    input wire tsu_tx_active,
-    input wire trk_busy,
+    acq_state,
+    acq_busy,
+    fft_busy,
+    fft_spectrum_busy,
+    fft_mem_request,
+    fft_cir_scale,
+    fft_cir_sat,
+    fpd_busy,
+    tsu_tx_pending,
+    tsu_tx_active,
+    trk_busy,
 
-    // results
-    input wire tsu_rx_result_valid,
-    input wire tsu_rx_result_cir,
-    input wire [127:0] tsu_rx_result_entry,
-    input wire tsu_tx_result_valid,
-    input wire [127:0] tsu_tx_result_entry,
-    input wire trk_result_valid,
-    input wire [127:0] trk_result_entry,
+    tsu_rx_result_valid,
+    tsu_rx_result_cir,
+    tsu_rx_result_entry,
+    tsu_tx_result_valid,
+    tsu_tx_result_entry,
+    trk_result_valid,
+    trk_result_entry,
 
-    // CIR memory
-    output wire host_readout_busy,
-    output wire host_cir_rd_en,
-    output wire [$clog2(FFT_N)-5:0] host_cir_rd_group,
-    input wire [767:0] cir_rd_data
+    host_readout_busy,
+    host_cir_rd_en,
+    host_cir_rd_group,
+    cir_rd_data
 );
 
   // the shared includes hold constants for every unit
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_regs.vh"
+  `include "sfu_host.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [APB_ADDR_W-1:0] paddr;
+  input wire [APB_DATA_W-1:0] pwdata;
+  input wire [APB_STRB_W-1:0] pstrb;
+  // protection attributes carry no meaning here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [APB_PROT_W-1:0] pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // AXI4-Stream CIR readout
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [AXIS_DATA_W-1:0] m_axis_tdata;
+  output wire m_axis_tlast;
+  output wire [AXIS_USER_W-1:0] m_axis_tuser;
+
+  output wire irq;
+
+  // time and carrier
+  input wire [TIME_W-1:0] sys_time;
+  input wire [NCO_W-1:0] fe_nco_word;
+  input wire [PEAK_W-1:0] fpd_peak_mag;
+  input wire [INDEX_W-1:0] fpd_peak_index;
+
+  // configuration
+  output wire cfg_rx_enable;
+  output wire [DC_SHIFT_W-1:0] cfg_dc_shift;
+  output wire [GAIN_W-1:0] cfg_gain;
+  output wire [FACTOR_W-1:0] cfg_det_factor;
+  output wire [ACQ_CFG0_DET_SYMBOLS_W-1:0] cfg_det_symbols;
+  output wire [ACQ_CFG0_CFO_SYMBOLS_W-1:0] cfg_cfo_symbols;
+  output wire [DRIFT_RATIO_W-1:0] cfg_drift_ratio;
+  output wire [SYM_COUNT_W-1:0] cfg_acc_symbols;
+  output wire [SYM_COUNT_W-1:0] cfg_min_acc;
+  output wire [FACTOR_W-1:0] cfg_marker_frac;
+  output wire [INDEX_W-1:0] cfg_guard;
+  output wire [FACTOR_W-1:0] cfg_noise_factor;
+  output wire [FACTOR_W-1:0] cfg_peak_frac;
+  output wire [INDEX_W-1:0] cfg_search_back;
+  output wire [ANT_DELAY_W-1:0] cfg_ant_delay_rx;
+  output wire [ANT_DELAY_W-1:0] cfg_ant_delay_tx;
+  output wire [TURNAROUND_W-1:0] cfg_turnaround;
+  output wire [TRK_GAIN_W-1:0] cfg_trk_alpha;
+  output wire [TRK_GAIN_W-1:0] cfg_trk_beta;
+  output wire [DT_LIMIT_W-1:0] cfg_trk_dt_limit;
+
+  // code and requests
+  output wire [CODE_W-1:0] host_code;
+  output wire host_code_commit;
+  output wire host_rx_reset;
+  output wire host_tx_abort;
+  output wire [CTRL_COUNT-1:0] host_trk_clear;
+  output wire host_tb_load;
+  output wire [TIME_CYCLE_W-1:0] host_tb_load_value;
+  output wire host_rx_tag_load;
+  output wire [TAG_W-1:0] host_rx_tag_value;
+  output wire host_tx_req;
+  output wire [TIME_W-1:0] host_tx_time;
+  output wire [SYM_COUNT_W-1:0] host_tx_symbols;
+  output wire [TAG_W-1:0] host_tx_tag;
+
+  // command stream to ranging
+  output wire host_cmd_valid;
+  input wire rng_cmd_ready;
+  output wire host_cmd_type;
+  output wire [CTRL_ID_W-1:0] host_cmd_ctrl;
+  output wire [CTRL_COUNT-1:0] host_cmd_mask;
+  output wire [TAG_W-1:0] host_cmd_poll_tag;
+  output wire [TAG_W-1:0] host_cmd_reply_tag;
+  output wire [TAG_W-1:0] host_cmd_final_tag;
+  output wire [TIME_W-1:0] host_cmd_rx1;
+  output wire [TIME_W-1:0] host_cmd_tx2;
+  output wire [TIME_W-1:0] host_cmd_rx3;
+  output wire [TIME_W-1:0] host_cmd_tp;
+
+  // unit status
+  input wire [ACQ_STATE_W-1:0] acq_state;
+  input wire acq_busy;
+  input wire fft_busy;
+  input wire fft_spectrum_busy;
+  input wire fft_mem_request;
+  input wire [CIR_SCALE_W-1:0] fft_cir_scale;
+  input wire fft_cir_sat;
+  input wire fpd_busy;
+  input wire tsu_tx_pending;
+  input wire tsu_tx_active;
+  input wire trk_busy;
+
+  // results
+  input wire tsu_rx_result_valid;
+  input wire tsu_rx_result_cir;
+  input wire [ENTRY_W-1:0] tsu_rx_result_entry;
+  input wire tsu_tx_result_valid;
+  input wire [ENTRY_W-1:0] tsu_tx_result_entry;
+  input wire trk_result_valid;
+  input wire [ENTRY_W-1:0] trk_result_entry;
+
+  // CIR memory
+  output wire host_readout_busy;
+  output wire host_cir_rd_en;
+  output wire [GROUP_W-1:0] host_cir_rd_group;
+  input wire [BANKS*CIR_WORD_W-1:0] cir_rd_data;
 
   wire cfg_cir_capture;
   wire [ENTRY_W-1:0] host_fifo_head;
-  wire [7:0] host_fifo_level;
+  wire [FIFO_STATUS_LEVEL_W-1:0] host_fifo_level;
   wire host_fifo_empty;
   wire host_fifo_full;
   wire host_fifo_overflow;

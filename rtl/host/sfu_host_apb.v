@@ -11,108 +11,98 @@ module sfu_host_apb #(
     parameter ACC_WIDTH = 20,
     parameter FIFO_DEPTH = 16
 ) (
-    input wire clk,
-    input wire rst_n,
+    clk,
+    rst_n,
 
-    // APB4
-    input wire psel,
-    input wire penable,
-    input wire pwrite,
-    // registers are word aligned, so the byte offset within a word is ignored
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [11:0] paddr,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [31:0] pwdata,
-    input wire [3:0] pstrb,
-    output reg [31:0] prdata,
-    output wire pready,
-    output wire pslverr,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
 
-    // status
-    input wire [39:0] sys_time,
-    input wire [27:0] fe_nco_word,
-    input wire [15:0] fpd_peak_mag,
-    input wire [$clog2(FFT_N)-1:0] fpd_peak_index,
-    input wire [2:0] acq_state,
-    input wire acq_busy,
-    input wire fft_busy,
-    input wire fft_spectrum_busy,
-    input wire fpd_busy,
-    input wire tsu_tx_pending,
-    input wire tsu_tx_active,
-    input wire trk_busy,
-    input wire host_rdo_active,
+    sys_time,
+    fe_nco_word,
+    fpd_peak_mag,
+    fpd_peak_index,
+    acq_state,
+    acq_busy,
+    fft_busy,
+    fft_spectrum_busy,
+    fpd_busy,
+    tsu_tx_pending,
+    tsu_tx_active,
+    trk_busy,
+    host_rdo_active,
 
-    // interrupt events
-    input  wire host_fifo_accept_rx,
-    input  wire host_fifo_accept_tx,
-    input  wire host_fifo_accept_trk,
-    input  wire host_fifo_accept_error,
-    input  wire host_fifo_drop,
-    input  wire host_rdo_truncated,
-    output wire irq,
+    host_fifo_accept_rx,
+    host_fifo_accept_tx,
+    host_fifo_accept_trk,
+    host_fifo_accept_error,
+    host_fifo_drop,
+    host_rdo_truncated,
+    irq,
 
-    // result FIFO
-    input wire [127:0] host_fifo_head,
-    input wire [7:0] host_fifo_level,
-    input wire host_fifo_empty,
-    input wire host_fifo_full,
-    input wire host_fifo_overflow,
-    output wire host_fifo_pop,
-    output reg host_fifo_flush,
-    output wire host_fifo_overflow_clear,
+    host_fifo_head,
+    host_fifo_level,
+    host_fifo_empty,
+    host_fifo_full,
+    host_fifo_overflow,
+    host_fifo_pop,
+    host_fifo_flush,
+    host_fifo_overflow_clear,
 
-    // configuration
-    output wire cfg_rx_enable,
-    output wire cfg_cir_capture,
-    output reg [3:0] cfg_dc_shift,
-    output reg [7:0] cfg_gain,
-    output reg [7:0] cfg_det_factor,
-    output reg [3:0] cfg_det_symbols,
-    output reg [3:0] cfg_cfo_symbols,
-    output reg [15:0] cfg_drift_ratio,
-    output reg [10:0] cfg_acc_symbols,
-    output reg [10:0] cfg_min_acc,
-    output reg [7:0] cfg_marker_frac,
-    output reg [$clog2(FFT_N)-1:0] cfg_guard,
-    output reg [7:0] cfg_noise_factor,
-    output reg [7:0] cfg_peak_frac,
-    output reg [$clog2(FFT_N)-1:0] cfg_search_back,
-    output reg [15:0] cfg_ant_delay_rx,
-    output reg [15:0] cfg_ant_delay_tx,
-    output reg [15:0] cfg_turnaround,
-    output reg [15:0] cfg_trk_alpha,
-    output reg [15:0] cfg_trk_beta,
-    output reg [31:0] cfg_trk_dt_limit,
+    cfg_rx_enable,
+    cfg_cir_capture,
+    cfg_dc_shift,
+    cfg_gain,
+    cfg_det_factor,
+    cfg_det_symbols,
+    cfg_cfo_symbols,
+    cfg_drift_ratio,
+    cfg_acc_symbols,
+    cfg_min_acc,
+    cfg_marker_frac,
+    cfg_guard,
+    cfg_noise_factor,
+    cfg_peak_frac,
+    cfg_search_back,
+    cfg_ant_delay_rx,
+    cfg_ant_delay_tx,
+    cfg_turnaround,
+    cfg_trk_alpha,
+    cfg_trk_beta,
+    cfg_trk_dt_limit,
 
-    // code and requests
-    output reg [FFT_N/2-1:0] host_code,
-    output reg host_code_commit,
-    output reg host_rx_reset,
-    output reg host_tx_abort,
-    output reg [CTRL_COUNT-1:0] host_trk_clear,
-    output reg host_tb_load,
-    output wire [32:0] host_tb_load_value,
-    output reg host_rx_tag_load,
-    output wire [7:0] host_rx_tag_value,
-    output reg host_tx_req,
-    output wire [39:0] host_tx_time,
-    output reg [10:0] host_tx_symbols,
-    output reg [7:0] host_tx_tag,
+    host_code,
+    host_code_commit,
+    host_rx_reset,
+    host_tx_abort,
+    host_trk_clear,
+    host_tb_load,
+    host_tb_load_value,
+    host_rx_tag_load,
+    host_rx_tag_value,
+    host_tx_req,
+    host_tx_time,
+    host_tx_symbols,
+    host_tx_tag,
 
-    // command stream to ranging
-    output reg host_cmd_valid,
-    input wire rng_cmd_ready,
-    output reg host_cmd_type,
-    output reg [2:0] host_cmd_ctrl,
-    output reg [CTRL_COUNT-1:0] host_cmd_mask,
-    output reg [7:0] host_cmd_poll_tag,
-    output reg [7:0] host_cmd_reply_tag,
-    output reg [7:0] host_cmd_final_tag,
-    output reg [39:0] host_cmd_rx1,
-    output reg [39:0] host_cmd_tx2,
-    output reg [39:0] host_cmd_rx3,
-    output reg [39:0] host_cmd_tp
+    host_cmd_valid,
+    rng_cmd_ready,
+    host_cmd_type,
+    host_cmd_ctrl,
+    host_cmd_mask,
+    host_cmd_poll_tag,
+    host_cmd_reply_tag,
+    host_cmd_final_tag,
+    host_cmd_rx1,
+    host_cmd_tx2,
+    host_cmd_rx3,
+    host_cmd_tp
 );
 
   // the shared includes hold constants for every unit
@@ -122,6 +112,109 @@ module sfu_host_apb #(
   `include "sfu_regs.vh"
   `include "sfu_host.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // APB4
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  // registers are word aligned, so the byte offset within a word is ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [APB_ADDR_W-1:0] paddr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [APB_DATA_W-1:0] pwdata;
+  input wire [APB_STRB_W-1:0] pstrb;
+  output reg [APB_DATA_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // status
+  input wire [TIME_W-1:0] sys_time;
+  input wire [NCO_W-1:0] fe_nco_word;
+  input wire [PEAK_W-1:0] fpd_peak_mag;
+  input wire [INDEX_W-1:0] fpd_peak_index;
+  input wire [ACQ_STATE_W-1:0] acq_state;
+  input wire acq_busy;
+  input wire fft_busy;
+  input wire fft_spectrum_busy;
+  input wire fpd_busy;
+  input wire tsu_tx_pending;
+  input wire tsu_tx_active;
+  input wire trk_busy;
+  input wire host_rdo_active;
+
+  // interrupt events
+  input wire host_fifo_accept_rx;
+  input wire host_fifo_accept_tx;
+  input wire host_fifo_accept_trk;
+  input wire host_fifo_accept_error;
+  input wire host_fifo_drop;
+  input wire host_rdo_truncated;
+  output wire irq;
+
+  // result FIFO
+  input wire [ENTRY_W-1:0] host_fifo_head;
+  input wire [FIFO_STATUS_LEVEL_W-1:0] host_fifo_level;
+  input wire host_fifo_empty;
+  input wire host_fifo_full;
+  input wire host_fifo_overflow;
+  output wire host_fifo_pop;
+  output reg host_fifo_flush;
+  output wire host_fifo_overflow_clear;
+
+  // configuration
+  output wire cfg_rx_enable;
+  output wire cfg_cir_capture;
+  output reg [DC_SHIFT_W-1:0] cfg_dc_shift;
+  output reg [GAIN_W-1:0] cfg_gain;
+  output reg [FACTOR_W-1:0] cfg_det_factor;
+  output reg [ACQ_CFG0_DET_SYMBOLS_W-1:0] cfg_det_symbols;
+  output reg [ACQ_CFG0_CFO_SYMBOLS_W-1:0] cfg_cfo_symbols;
+  output reg [DRIFT_RATIO_W-1:0] cfg_drift_ratio;
+  output reg [SYM_COUNT_W-1:0] cfg_acc_symbols;
+  output reg [SYM_COUNT_W-1:0] cfg_min_acc;
+  output reg [FACTOR_W-1:0] cfg_marker_frac;
+  output reg [INDEX_W-1:0] cfg_guard;
+  output reg [FACTOR_W-1:0] cfg_noise_factor;
+  output reg [FACTOR_W-1:0] cfg_peak_frac;
+  output reg [INDEX_W-1:0] cfg_search_back;
+  output reg [ANT_DELAY_W-1:0] cfg_ant_delay_rx;
+  output reg [ANT_DELAY_W-1:0] cfg_ant_delay_tx;
+  output reg [TURNAROUND_W-1:0] cfg_turnaround;
+  output reg [TRK_GAIN_W-1:0] cfg_trk_alpha;
+  output reg [TRK_GAIN_W-1:0] cfg_trk_beta;
+  output reg [DT_LIMIT_W-1:0] cfg_trk_dt_limit;
+
+  // code and requests
+  output reg [CODE_W-1:0] host_code;
+  output reg host_code_commit;
+  output reg host_rx_reset;
+  output reg host_tx_abort;
+  output reg [CTRL_COUNT-1:0] host_trk_clear;
+  output reg host_tb_load;
+  output wire [TIME_CYCLE_W-1:0] host_tb_load_value;
+  output reg host_rx_tag_load;
+  output wire [TAG_W-1:0] host_rx_tag_value;
+  output reg host_tx_req;
+  output wire [TIME_W-1:0] host_tx_time;
+  output reg [SYM_COUNT_W-1:0] host_tx_symbols;
+  output reg [TAG_W-1:0] host_tx_tag;
+
+  // command stream to ranging
+  output reg host_cmd_valid;
+  input wire rng_cmd_ready;
+  output reg host_cmd_type;
+  output reg [CTRL_ID_W-1:0] host_cmd_ctrl;
+  output reg [CTRL_COUNT-1:0] host_cmd_mask;
+  output reg [TAG_W-1:0] host_cmd_poll_tag;
+  output reg [TAG_W-1:0] host_cmd_reply_tag;
+  output reg [TAG_W-1:0] host_cmd_final_tag;
+  output reg [TIME_W-1:0] host_cmd_rx1;
+  output reg [TIME_W-1:0] host_cmd_tx2;
+  output reg [TIME_W-1:0] host_cmd_rx3;
+  output reg [TIME_W-1:0] host_cmd_tp;
 
   localparam WORD_ADDR_W = APB_ADDR_W - 2;
   localparam integer EIGHTH_N_VALUE = FFT_N / 8;

@@ -8,36 +8,62 @@
 module sfu_host_fifo #(
     parameter FIFO_DEPTH = 16
 ) (
-    input wire clk,
-    input wire rst_n,
+    clk,
+    rst_n,
 
-    input wire host_fifo_push_rx,
-    input wire [127:0] host_fifo_entry_rx,
-    input wire host_fifo_push_tx,
-    input wire [127:0] host_fifo_entry_tx,
-    input wire host_fifo_push_trk,
-    input wire [127:0] host_fifo_entry_trk,
+    host_fifo_push_rx,
+    host_fifo_entry_rx,
+    host_fifo_push_tx,
+    host_fifo_entry_tx,
+    host_fifo_push_trk,
+    host_fifo_entry_trk,
 
-    input wire host_fifo_pop,
-    input wire host_fifo_flush,
-    input wire host_fifo_overflow_clear,
+    host_fifo_pop,
+    host_fifo_flush,
+    host_fifo_overflow_clear,
 
-    output wire [127:0] host_fifo_head,
-    output wire [7:0] host_fifo_level,
-    output wire host_fifo_empty,
-    output wire host_fifo_full,
-    output reg host_fifo_overflow,
+    host_fifo_head,
+    host_fifo_level,
+    host_fifo_empty,
+    host_fifo_full,
+    host_fifo_overflow,
 
-    output wire host_fifo_accept_rx,
-    output wire host_fifo_accept_tx,
-    output wire host_fifo_accept_trk,
-    output wire host_fifo_drop
+    host_fifo_accept_rx,
+    host_fifo_accept_tx,
+    host_fifo_accept_trk,
+    host_fifo_drop
 );
 
   // the shared includes hold constants for every unit
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
+  `include "sfu_regs.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire host_fifo_push_rx;
+  input wire [ENTRY_W-1:0] host_fifo_entry_rx;
+  input wire host_fifo_push_tx;
+  input wire [ENTRY_W-1:0] host_fifo_entry_tx;
+  input wire host_fifo_push_trk;
+  input wire [ENTRY_W-1:0] host_fifo_entry_trk;
+
+  input wire host_fifo_pop;
+  input wire host_fifo_flush;
+  input wire host_fifo_overflow_clear;
+
+  output wire [ENTRY_W-1:0] host_fifo_head;
+  output wire [FIFO_STATUS_LEVEL_W-1:0] host_fifo_level;
+  output wire host_fifo_empty;
+  output wire host_fifo_full;
+  output reg host_fifo_overflow;
+
+  output wire host_fifo_accept_rx;
+  output wire host_fifo_accept_tx;
+  output wire host_fifo_accept_trk;
+  output wire host_fifo_drop;
 
   localparam PTR_W = (FIFO_DEPTH > 1) ? $clog2(FIFO_DEPTH) : 1;
   localparam LEVEL_W = $clog2(FIFO_DEPTH + 1);
@@ -209,6 +235,6 @@ module sfu_host_fifo #(
   assign host_fifo_empty = (host_fifo_count == {LEVEL_W{1'b0}});
   assign host_fifo_full  = ({1'b0, host_fifo_count} == DEPTH);
   assign host_fifo_head  = host_fifo_empty ? {ENTRY_W{1'b0}} : host_fifo_mem[host_fifo_rd_ptr];
-  assign host_fifo_level = {{(8 - LEVEL_W) {1'b0}}, host_fifo_count};
+  assign host_fifo_level = {{(FIFO_STATUS_LEVEL_W - LEVEL_W) {1'b0}}, host_fifo_count};
 
 endmodule

@@ -10,51 +10,84 @@
 module sfu_host_readout #(
     parameter FFT_N = 1024
 ) (
-    input wire clk,
-    input wire rst_n,
+    clk,
+    rst_n,
 
-    input wire cfg_cir_capture,
-    input wire host_rx_reset,
+    cfg_cir_capture,
+    host_rx_reset,
 
-    // packet start
-    input wire tsu_rx_result_valid,
-    input wire tsu_rx_result_cir,
-    input wire [7:0] tsu_rx_result_tag,
-    input wire [3:0] tsu_rx_result_status,
-    input wire [4:0] fft_cir_scale,
-    input wire fft_cir_sat,
-    input wire tsu_rx_result_acc_sat,
+    tsu_rx_result_valid,
+    tsu_rx_result_cir,
+    tsu_rx_result_tag,
+    tsu_rx_result_status,
+    fft_cir_scale,
+    fft_cir_sat,
+    tsu_rx_result_acc_sat,
 
-    // memory
-    input wire fft_mem_request,
-    input wire fft_busy,
-    input wire fpd_busy,
-    output wire host_readout_busy,
-    output wire host_cir_rd_en,
-    output wire [$clog2(FFT_N)-5:0] host_cir_rd_group,
-    input wire [767:0] cir_rd_data,
+    fft_mem_request,
+    fft_busy,
+    fpd_busy,
+    host_readout_busy,
+    host_cir_rd_en,
+    host_cir_rd_group,
+    cir_rd_data,
 
-    // stream
-    output reg m_axis_tvalid,
-    input wire m_axis_tready,
-    output reg [63:0] m_axis_tdata,
-    output reg m_axis_tlast,
-    output reg [1:0] m_axis_tuser,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tlast,
+    m_axis_tuser,
 
-    // status
-    output wire host_rdo_active,
-    output wire host_rdo_truncated
+    host_rdo_active,
+    host_rdo_truncated
 );
+
+  // The shared size list also sizes the accumulator, which we never use.
+  localparam ACC_WIDTH = 20;
 
   // the shared includes hold constants for every unit
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
   `include "sfu_regs.vh"
   `include "sfu_host.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam GROUP_W = $clog2(FFT_N) - 4;
-  localparam CIR_WORD_W = 2 * CIR_W;
+  input wire clk;
+  input wire rst_n;
+
+  input wire cfg_cir_capture;
+  input wire host_rx_reset;
+
+  // packet start
+  input wire tsu_rx_result_valid;
+  input wire tsu_rx_result_cir;
+  input wire [TAG_W-1:0] tsu_rx_result_tag;
+  input wire [RES_STATUS_W-1:0] tsu_rx_result_status;
+  input wire [CIR_SCALE_W-1:0] fft_cir_scale;
+  input wire fft_cir_sat;
+  input wire tsu_rx_result_acc_sat;
+
+  // memory
+  input wire fft_mem_request;
+  input wire fft_busy;
+  input wire fpd_busy;
+  output wire host_readout_busy;
+  output wire host_cir_rd_en;
+  output wire [GROUP_W-1:0] host_cir_rd_group;
+  input wire [BANKS*CIR_WORD_W-1:0] cir_rd_data;
+
+  // stream
+  output reg m_axis_tvalid;
+  input wire m_axis_tready;
+  output reg [AXIS_DATA_W-1:0] m_axis_tdata;
+  output reg m_axis_tlast;
+  output reg [AXIS_USER_W-1:0] m_axis_tuser;
+
+  // status
+  output wire host_rdo_active;
+  output wire host_rdo_truncated;
+
   localparam BUFFER_W = BEATS_PER_GROUP * AXIS_DATA_W;
   localparam integer LAST_GROUP_VALUE = GROUPS - 1;
   localparam [GROUP_W-1:0] LAST_GROUP = LAST_GROUP_VALUE[GROUP_W-1:0];
@@ -131,13 +164,13 @@ module sfu_host_readout #(
   wire [BUFFER_W-1:0] host_rdo_rounded;
 
   // 24-bit CIR component to its top 16 bits, round half up, saturate
-  function [CIR_OUT_W-1:0] round_cir;
+  function [CIR_OUT_W-1:0] host_rdo_round;
     input [CIR_W-1:0] value;
     begin
       if (value[CIR_W-1:CIR_W-CIR_OUT_W-1] == {1'b0, {CIR_OUT_W{1'b1}}}) begin
-        round_cir = {1'b0, {(CIR_OUT_W - 1) {1'b1}}};
+        host_rdo_round = {1'b0, {(CIR_OUT_W - 1) {1'b1}}};
       end else begin
-        round_cir = value[CIR_W-1:CIR_W-CIR_OUT_W] +
+        host_rdo_round = value[CIR_W-1:CIR_W-CIR_OUT_W] +
             {{(CIR_OUT_W - 1) {1'b0}}, value[CIR_W-CIR_OUT_W-1]};
       end
     end
@@ -230,7 +263,16 @@ module sfu_host_readout #(
       host_rdo_skid_replace;
 
   assign host_rdo_header_data = {
-    16'd0, HEADER_N, 6'd0, host_rdo_acc_sat, host_rdo_sat, 3'd0, host_rdo_scale, 4'd0, host_rdo_status, host_rdo_tag
+    16'd0,
+    HEADER_N,
+    6'd0,
+    host_rdo_acc_sat,
+    host_rdo_sat,
+    3'd0,
+    host_rdo_scale,
+    4'd0,
+    host_rdo_status,
+    host_rdo_tag
   };
 
   always @(*) begin
@@ -253,8 +295,10 @@ module sfu_host_readout #(
   genvar lane;
   generate
     for (lane = 0; lane < BANKS; lane = lane + 1) begin : g_lane
-      assign host_rdo_rounded[lane*32+:CIR_OUT_W] = round_cir(cir_rd_data[lane*CIR_WORD_W+:CIR_W]);
-      assign host_rdo_rounded[lane*32+CIR_OUT_W+:CIR_OUT_W] = round_cir(
+      assign host_rdo_rounded[lane*32+:CIR_OUT_W] = host_rdo_round(
+          cir_rd_data[lane*CIR_WORD_W+:CIR_W]
+      );
+      assign host_rdo_rounded[lane*32+CIR_OUT_W+:CIR_OUT_W] = host_rdo_round(
           cir_rd_data[lane*CIR_WORD_W+CIR_W+:CIR_W]
       );
     end

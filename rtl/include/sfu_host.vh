@@ -1,5 +1,9 @@
 // Host interface reset values and sizes, included after sfu_defs.vh and sfu_regs.vh
 
+// APB strobes and protection
+localparam APB_STRB_W = APB_DATA_W / 8;
+localparam APB_PROT_W = 3;
+
 // register reset values
 localparam FE_DC_SHIFT_RESET = 4'd10;
 localparam FE_GAIN_RESET = 8'h40;

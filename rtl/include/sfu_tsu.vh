@@ -38,6 +38,11 @@ localparam TX_SYMBOLS_MAX = 1 << (SYM_COUNT_W - 1);
 localparam SLIP_SCALED_W = SLIP_SUM_W + TIME_FRAC_W;
 localparam DIV_COUNT_W = 5;
 
+// result entry values, Kused in the low half of value32
+localparam ENTRY_VALUE24_W = ENTRY_VALUE32_LSB - ENTRY_VALUE24_LSB;
+localparam ENTRY_VALUE32_W = ENTRY_W - ENTRY_VALUE32_LSB;
+localparam ENTRY_COUNT_W = ENTRY_VALUE32_W - DRIFT2_W;
+
 // timestamp buffer entries
 localparam TXBUF_W = TAG_W + TIME_W;
 localparam RXBUF_W = TAG_W + TIME_W + DRIFT2_W;

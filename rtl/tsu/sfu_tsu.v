@@ -150,16 +150,16 @@ module sfu_tsu #(
     input [RES_STATUS_W-1:0] entry_status;
     input [TAG_W-1:0] entry_tag;
     input [TIME_W-1:0] entry_time;
-    input [23:0] entry_value24;
-    input [31:0] entry_value32;
+    input [ENTRY_VALUE24_W-1:0] entry_value24;
+    input [ENTRY_VALUE32_W-1:0] entry_value32;
     begin
       tsu_entry = {ENTRY_W{1'b0}};
       tsu_entry[ENTRY_TYPE_LSB+:RES_TYPE_W] = entry_type;
       tsu_entry[ENTRY_STATUS_LSB+:RES_STATUS_W] = entry_status;
       tsu_entry[ENTRY_TAG_LSB+:TAG_W] = entry_tag;
       tsu_entry[ENTRY_TIME_LSB+:TIME_W] = entry_time;
-      tsu_entry[ENTRY_VALUE24_LSB+:24] = entry_value24;
-      tsu_entry[ENTRY_VALUE32_LSB+:32] = entry_value32;
+      tsu_entry[ENTRY_VALUE24_LSB+:ENTRY_VALUE24_W] = entry_value24;
+      tsu_entry[ENTRY_VALUE32_LSB+:ENTRY_VALUE32_W] = entry_value32;
     end
   endfunction
 
@@ -472,10 +472,20 @@ module sfu_tsu #(
   assign tsu_tx_event_status = tsu_tx_abort_now ? ST_TX_ABORTED : tsu_tx_late_now ? ST_TX_LATE : ST_OK;
   assign tsu_tx_event_time = dac_payload_start ? tsu_tx_stamp : tsu_tx_time;
   assign tsu_tx_event_entry = tsu_entry(
-      RES_TYPE_TX, tsu_tx_event_status, tsu_tx_tag, tsu_tx_event_time, 24'd0, 32'd0
+      RES_TYPE_TX,
+      tsu_tx_event_status,
+      tsu_tx_tag,
+      tsu_tx_event_time,
+      {ENTRY_VALUE24_W{1'b0}},
+      {ENTRY_VALUE32_W{1'b0}}
   );
   assign tsu_tx_refuse_entry = tsu_entry(
-      RES_TYPE_TX, ST_TX_BUSY, host_tx_tag, host_tx_time, 24'd0, 32'd0
+      RES_TYPE_TX,
+      ST_TX_BUSY,
+      host_tx_tag,
+      host_tx_time,
+      {ENTRY_VALUE24_W{1'b0}},
+      {ENTRY_VALUE32_W{1'b0}}
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -671,21 +681,32 @@ module sfu_tsu #(
       ST_OK,
       tsu_rx_frame_tag,
       tsu_rx_stamp_s2,
-      {
-        {(24 - POS_W) {1'b0}}, tsu_rx_path
-      },
-      {
-        tsu_rx_drift2, {(16 - SYM_COUNT_W) {1'b0}}, tsu_rx_count
-      }
+      {{(ENTRY_VALUE24_W - POS_W) {1'b0}}, tsu_rx_path},
+      {tsu_rx_drift2, {(ENTRY_COUNT_W - SYM_COUNT_W) {1'b0}}, tsu_rx_count}
   );
   assign tsu_rx_no_path_entry = tsu_rx_acc_sat_field | tsu_entry(
-      RES_TYPE_RX, ST_RX_NO_PATH, tsu_rx_frame_tag, {TIME_W{1'b0}}, 24'd0, 32'd0
+      RES_TYPE_RX,
+      ST_RX_NO_PATH,
+      tsu_rx_frame_tag,
+      {TIME_W{1'b0}},
+      {ENTRY_VALUE24_W{1'b0}},
+      {ENTRY_VALUE32_W{1'b0}}
   );
   assign tsu_rx_abort_entry = tsu_entry(
-      RES_TYPE_RX, ST_RX_ABORTED, tsu_rx_frame_tag, {TIME_W{1'b0}}, 24'd0, 32'd0
+      RES_TYPE_RX,
+      ST_RX_ABORTED,
+      tsu_rx_frame_tag,
+      {TIME_W{1'b0}},
+      {ENTRY_VALUE24_W{1'b0}},
+      {ENTRY_VALUE32_W{1'b0}}
   );
   assign tsu_rx_hold_entry = tsu_entry(
-      RES_TYPE_RX, tsu_rx_hold_status, tsu_rx_hold_tag, {TIME_W{1'b0}}, 24'd0, 32'd0
+      RES_TYPE_RX,
+      tsu_rx_hold_status,
+      tsu_rx_hold_tag,
+      {TIME_W{1'b0}},
+      {ENTRY_VALUE24_W{1'b0}},
+      {ENTRY_VALUE32_W{1'b0}}
   );
 
   // Error frames from acquisition go through the hold register so that
