@@ -169,9 +169,8 @@ starts a packet. We sample ``fft_cir_scale`` and ``fft_cir_sat`` in that
 cycle, so the engine must hold them until the RX result. The accumulator
 saturation flag comes with the result itself (bit 19 of the entry) and goes
 into the header as ``tdata[25]``, beside the engine's flag in
-``tdata[24]``. The start goes into
-a one-entry slot and the packet begins once the previous packet has left
-the readout's beat source. ``host_readout_busy`` is high from the cycle
+``tdata[24]``. The start goes into a one-entry slot and the packet begins
+once the previous packet has left the readout's beat source. ``host_readout_busy`` is high from the cycle
 after the start. An RX result that finds the slot still occupied starts no
 packet. That only happens when a whole frame passes while the stream is
 stalled.

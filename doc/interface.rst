@@ -389,8 +389,8 @@ Results are 128-bit entries read through ``FIFO_DATA0`` to ``FIFO_DATA3``.
 
 Bit 19 is set when at least one add of the frame's accumulation saturated
 an accumulator word. The flag is cleared by the first accumulated symbol of
-a frame and sampled at the end of the frame, so it covers exactly the
-symbols behind that frame's CIR. A set bit means the CIR, and with it the
+a frame and sampled at the frame's end, which makes it cover the symbols
+behind that frame's CIR. A set bit means that the CIR, and with it the
 first path, may be distorted. It is reported only in RX entries whose CIR
 was computed (status ``OK`` or ``RX_NO_PATH``) and is 0 in every other RX
 entry and in TX, RANGE and PREDICT entries. For example, an RX entry whose
