@@ -85,23 +85,30 @@ The outputs hold their values until the next ``fpd_done``.
 Timing
 ------
 
-``fpd_done`` comes N/16 + R + 32 + L cycles after ``fft_cir_done`` when a
-path is found and N/16 + R + 26 cycles after it when none is. R is the
+``fpd_done`` comes N/16 + R + 35 + L cycles after ``fft_cir_done`` when a
+path is found and N/16 + R + 29 cycles after it when none is. R is the
 number of groups that the window touches (R ≤ N/16 + 1) and L the
 interpolation core's latency from its start to its done
 (``INTERP_LATENCY``). At N = 1,024 the default window always touches 9
-groups, so with L = 89 a run takes 194 cycles.
+groups, so with L = 100 a run takes 208 cycles.
 
-The magnitude takes three stages: the absolute values, then the larger and
-the smaller component, then their sum. The peak and noise sums go through a
-16-to-1 tree with one level per stage. The noise sum is 33 bits at
-N = 1,024, so it is kept as two halves with the carry moved up one cycle
-later. The threshold takes four cycles. Each 8-bit factor is cut into four
-2-bit slices, whose products with the mean or the peak are registered
-first. The slices are summed into two 4-bit partial products in the second
-cycle, the partial products are combined in the third, and the larger
-level becomes the threshold in the fourth. Whole 4-bit partial products in
-the first cycle missed the clock in synthesis.
+The magnitude takes four stages: the absolute values, then the larger and
+the smaller component, then the low 12 bits of their sum with its carry,
+and then the top bits. The peak goes through a 16-to-1 tree with one level
+per stage. The noise sum runs through two such trees, one on the low 16
+bits of the magnitudes and one on the remaining 9, so that no add of the
+tree is wider than 20 bits. The low root is added into a 16-bit running
+sum, whose carries go into the upper half one cycle later together with
+the high root.
+
+The threshold takes five cycles. The noise mean and the peak are each cut
+at bit 13 and each 8-bit factor into four 2-bit slices, and the products of
+every slice with every half are registered first. In the second cycle the
+slices are summed into 4-bit partial products and in the third into 8-bit
+products of each half. The fourth joins the halves and scales them, and the
+larger level becomes the threshold in the fifth. No add of this chain is
+wider than 21 bits, because wider ripple adds in these cycles were left
+with less than 150 ps of slack by synthesis.
 
 ``host_rx_reset`` aborts a run at once. ``fpd_busy`` falls in the next
 cycle and no ``fpd_done`` is given. A new ``fft_cir_done`` is taken from the

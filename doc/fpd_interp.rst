@@ -63,7 +63,7 @@ Ports
 
 The parameter ``FFT_N`` sets N. A start must not come while ``interp_busy``
 is high, and it may come in the cycle after done. ``interp_done`` is
-asserted exactly 89 cycles after the start cycle, whatever the data. A
+asserted exactly 100 cycles after the start cycle, whatever the data. A
 reset drops a request in flight, and no done follows it.
 
 Algorithm
@@ -237,21 +237,25 @@ second, and one squarer takes the real part and then the imaginary part.
      - Capture, OR of the magnitudes, shift, scaled samples
    * - 4 to 67
      - Sweep, one fine point every two cycles, point 8 first
-   * - 6 stages
-     - Table, three multiply stages, three-term sum, sum of both halves
-   * - 5 stages
-     - Three squarer stages for each component, then the magnitude
-   * - 79
+   * - 10 stages
+     - Table, seven multiply stages, three-term sum, sum of both halves
+   * - 11 stages
+     - Seven squarer stages for each component, the power in two halves, then the magnitude
+   * - 88
      - Last point searched
-   * - 80 to 88
-     - Parabola in two stages, divider set-up, three quotient bits of two cycles each, position
-   * - 89
+   * - 89 to 99
+     - Parabola in four stages, divider set-up, three quotient bits of two cycles each, position
+   * - 100
      - ``interp_done``
 
 The sweep runs point 8 first and then points 0 to 31 without it, so the
 search holds m[8] before it meets any candidate. It replays the held m[8]
-in the free cycle after point 7, which keeps the search in grid order and
-the latency at 89 cycles.
+in the free cycle after point 7, which keeps the search in grid order. The
+replayed power is loaded into the magnitude register itself, so the search
+compares registers only. The rise from one point to the next and the test
+against the edge point are registered with each point, which leaves one
+compare between the candidate and its right neighbour in the cycle that
+decides.
 
 The table is read with the next point, a cycle ahead of the lanes, so that
 the three taps and the six sample components of a half are chosen in front
@@ -259,29 +263,40 @@ of a register and no mux sits before the multipliers. The imaginary
 multipliers take their own copy of the taps, which halves the load on each
 tap register. The latency is the same as with the select behind the table.
 
-Every multiply is split over three stages. The first forms four partial
-products against 4-bit parts of one operand (the top part signed), the
-second adds them in pairs and the third adds the pairs. Halves of 8 bits
-missed the clock behind the operand fan-out, and so did the sum of all four
-terms in one stage. No add is wider than 32 bits. The core has six
+Every multiply takes seven stages. The first registers a copy of the
+operands for each part, so that no operand bit drives more than about
+eight gates. The second forms byte products, the first operand cut into two
+bytes and the second into three unsigned 4-bit parts and one 3-bit part of
+its low 15 bits. The third joins the bytes of each part, and the fourth adds
+the parts in pairs. The fifth adds the sign row, the inverted first operand
+selected by the sign bit of the second plus a carry, which stands for
+−2^15 times the first operand. The last two add the pairs, the low 16 bits
+first and the top bits with the carry a cycle later. Signed 4-bit parts
+and whole 32-bit adds were left with less than 50 ps of slack by synthesis
+of the whole block, because of the operand fan-out. The core has six
 16 × 16 multipliers for the taps and one squarer. The squarer's operand is
 a register that takes the real part and then the imaginary part, so no
-select sits in front of it.
+select sits in front of it. The power is the sum of both squares, which is
+likewise added in two halves a cycle apart.
 
-The parabola takes one add per stage: first n = r − l and l + r, then the
-magnitude of n and d = 2m − l − r, then the dividend 8|n| + d at the
-divider's set-up. The divider is a restoring divider with one quotient bit
-every two cycles. The divisor register starts at 8d and halves every
-step. In the first cycle of a step the trial difference is registered, and
-in the second it is kept or dropped by its borrow. The position is summed a cycle
-after the last quotient bit.
+The parabola keeps every add within 16 bits. The low 12 bits of
+n = r − l and of l + r come first and their top bits with the carries a
+cycle later. Then come the magnitude of n and the low 13 bits of
+d = 2m − l − r, then the top bits of d with the low half of the dividend
+8|n| + d, and the dividend's top bits at the divider's set-up. The divider
+is a restoring divider with one quotient bit every two cycles. The divisor
+register starts at 8d and halves every step. In the first cycle of a step
+the low 15 bits of the trial difference and their borrow are registered,
+and in the second the top bits are subtracted and the difference is kept
+or dropped by its sign. The position is summed a cycle after the last
+quotient bit.
 
-Synthesis of the core alone at the ASAP7 slow corner met the 2 ns clock by
-the synthesis tool's layout estimate, with about 9,500 cells of which 1,527
-are flops. Holding m[8] added 26 flops. An earlier build of the core was
-estimated at some 750 ps of slack when tuned for speed. Folding the
-FIR saved about a quarter of the area against one point per cycle (12,500
-cells), at the cost of 33 cycles. Place and route were not run on the core
+In ``make synth`` of the whole block, the worst endpoint of the core keeps
+325 ps of setup slack before repair (``build/synth/timing.txt`` reports
+every endpoint). The pipeline was set by that report, which moves by 50 to
+200 ps from one build to the next, so we aim for more than 200 ps on every
+path of the detector. Folding the FIR still saves about a quarter of the
+area against one point per cycle. Place and route were not run on the core
 alone.
 
 Verification

@@ -33,10 +33,22 @@ register as it is in the access cycle, and a write takes effect at the clock
 edge that completes the access. For example, a write of ``CTRL`` whose access
 completes in cycle C drives ``cfg_rx_enable`` from cycle C + 1.
 
+The unit registers ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` at every
+clock edge, together with the address decode of the setup phase (the
+register hit flags, the mapped and read-only flags and the code window).
+APB holds these signals from the setup phase to the end of the access
+phase, so in every access cycle the registered copies are the transfer's
+own, and only ``psel`` and ``penable`` are used straight from the ports.
+This keeps the address decode and the merge of the write data off the
+input paths, which had come within 200 ps of the clock in synthesis. It
+adds no wait state. The command registers are the exception, described
+below, because they load from the setup phase on.
+
 A write with some strobes low keeps the other bytes of the register. Every
-register merges ``pwdata`` with its own value, the one a read of its address
-returns, rather than with the read mux. The address decode then drives only
-the write enables, which keeps it off the data path of the registers.
+register merges the write data with its own value, the one a read of its
+address returns, rather than with the read mux. The address decode then
+drives only the write enables, which keeps it off the data path of the
+registers.
 
 ``pready`` is low while the unit's reset input, the synchronized reset, is
 low and in the first cycle after it rises. An access phase that falls in that first cycle gets one wait state.
@@ -148,8 +160,8 @@ A read of ``FIFO_DATA3`` pops in the cycle its access completes. The new
 level shows in ``FIFO_STATUS`` from the next cycle. A full FIFO that is
 popped and pushed once in one cycle stays full and drops nothing.
 
-The pop and the flush are decoded from the APB address, which arrives late
-in the cycle, so they are kept off the data path. The accepted results are
+The pop and the flush come from the decode of the APB access and the soft
+reset late in the cycle, so they are kept off the data path. The accepted results are
 always the first ones in producer order, so the k-th pushing producer goes
 to slot W + k (W being the write pointer) whatever the pop and the flush do.
 The FIFO works out the slot write enables for no pop, a pop and a flush

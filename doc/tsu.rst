@@ -122,7 +122,8 @@ sampled with ``acq_frame_done``, and compute
 
 with p the detector's ``fpd_first_path`` (unsigned, in units) and
 S̄64 = round(S × 64 / Kused), rounded half away from zero. A restoring
-divider gives one quotient bit per cycle, so S̄64 is ready 24 cycles after
+divider gives one quotient bit per cycle, rounds in the next and puts the
+sign back in the cycle after, so S̄64 is ready 25 cycles after
 ``acq_frame_done``. For example, S = −3 and Kused = 128 give
 −192 / 128 = −1.5 and S̄64 = −2. A count of zero gives S̄64 = 0.
 
@@ -152,7 +153,7 @@ TX result.
      - ``RX_ABORTED``, time 0
      - 0
 
-The result is valid 4 cycles after ``fpd_done``, or 29 cycles after
+The result is valid 4 cycles after ``fpd_done``, or 30 cycles after
 ``acq_frame_done`` if that is later, because of the divider. A
 ``host_rx_reset`` in the cycle of an ``OK`` frame's ``acq_frame_done``
 turns it into ``RX_ABORTED`` at once. An error frame that arrives while an

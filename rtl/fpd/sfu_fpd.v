@@ -260,7 +260,7 @@ module sfu_fpd #(
   ) u_mag (
       .clk(clk),
       .fpd_cir_data(cir_rd_data),
-      .fpd_mag_s3(fpd_mag)
+      .fpd_mag_s4(fpd_mag)
   );
 
   // The tags follow the port by the read latency plus the magnitude stages.
@@ -300,10 +300,13 @@ module sfu_fpd #(
   // First pass, peak and noise trees
 
   // Nodes 0 to 15 are the lanes, level L starts at node 32 - 32 / 2^L and
-  // every level is one register stage.
+  // every level is one register stage. The noise sum runs as two trees, one
+  // on the low 16 bits of the magnitudes and one on the rest, so that no add
+  // of the tree is wider than 20 bits.
   wire [TREE_NODES*MAG_W-1:0] fpd_node_mag;
   wire [TREE_NODES*LANE_W-1:0] fpd_node_lane;
-  wire [TREE_NODES*GROUP_SUM_W-1:0] fpd_node_sum;
+  wire [TREE_NODES*SUM_LOW_W-1:0] fpd_node_sum_low;
+  wire [TREE_NODES*SUM_HIGH_W-1:0] fpd_node_sum_high;
 
   genvar lane;
   genvar level;
@@ -312,8 +315,11 @@ module sfu_fpd #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_leaf
       assign fpd_node_mag[lane*MAG_W+:MAG_W] = fpd_mag[lane*MAG_W+:MAG_W];
       assign fpd_node_lane[lane*LANE_W+:LANE_W] = lane;
-      assign fpd_node_sum[lane*GROUP_SUM_W+:GROUP_SUM_W] = {
-        {(GROUP_SUM_W - MAG_W) {1'b0}}, fpd_mag[lane*MAG_W+:MAG_W]
+      assign fpd_node_sum_low[lane*SUM_LOW_W+:SUM_LOW_W] = {
+        {LANE_W{1'b0}}, fpd_mag[lane*MAG_W+:NOISE_LO_W]
+      };
+      assign fpd_node_sum_high[lane*SUM_HIGH_W+:SUM_HIGH_W] = {
+        {LANE_W{1'b0}}, fpd_mag[lane*MAG_W+NOISE_LO_W+:MAG_W-NOISE_LO_W]
       };
     end
 
@@ -325,7 +331,8 @@ module sfu_fpd #(
 
         reg [MAG_W-1:0] fpd_tree_mag;
         reg [LANE_W-1:0] fpd_tree_lane;
-        reg [GROUP_SUM_W-1:0] fpd_tree_sum;
+        reg [SUM_LOW_W-1:0] fpd_tree_sum_low;
+        reg [SUM_HIGH_W-1:0] fpd_tree_sum_high;
         wire fpd_right_wins;
 
         // the lower index wins a tie
@@ -336,13 +343,16 @@ module sfu_fpd #(
               fpd_node_mag[LEFT*MAG_W+:MAG_W];
           fpd_tree_lane <= fpd_right_wins ? fpd_node_lane[RIGHT*LANE_W+:LANE_W] :
               fpd_node_lane[LEFT*LANE_W+:LANE_W];
-          fpd_tree_sum <= fpd_node_sum[LEFT*GROUP_SUM_W+:GROUP_SUM_W] +
-              fpd_node_sum[RIGHT*GROUP_SUM_W+:GROUP_SUM_W];
+          fpd_tree_sum_low <= fpd_node_sum_low[LEFT*SUM_LOW_W+:SUM_LOW_W] +
+              fpd_node_sum_low[RIGHT*SUM_LOW_W+:SUM_LOW_W];
+          fpd_tree_sum_high <= fpd_node_sum_high[LEFT*SUM_HIGH_W+:SUM_HIGH_W] +
+              fpd_node_sum_high[RIGHT*SUM_HIGH_W+:SUM_HIGH_W];
         end
 
         assign fpd_node_mag[SELF*MAG_W+:MAG_W] = fpd_tree_mag;
         assign fpd_node_lane[SELF*LANE_W+:LANE_W] = fpd_tree_lane;
-        assign fpd_node_sum[SELF*GROUP_SUM_W+:GROUP_SUM_W] = fpd_tree_sum;
+        assign fpd_node_sum_low[SELF*SUM_LOW_W+:SUM_LOW_W] = fpd_tree_sum_low;
+        assign fpd_node_sum_high[SELF*SUM_HIGH_W+:SUM_HIGH_W] = fpd_tree_sum_high;
       end
     end
   endgenerate
@@ -351,10 +361,12 @@ module sfu_fpd #(
 
   wire [MAG_W-1:0] fpd_group_peak;
   wire [LANE_W-1:0] fpd_group_peak_lane;
-  wire [GROUP_SUM_W-1:0] fpd_group_sum;
+  wire [SUM_LOW_W-1:0] fpd_group_sum_low;
+  wire [SUM_HIGH_W-1:0] fpd_group_sum_high;
   assign fpd_group_peak = fpd_node_mag[ROOT*MAG_W+:MAG_W];
   assign fpd_group_peak_lane = fpd_node_lane[ROOT*LANE_W+:LANE_W];
-  assign fpd_group_sum = fpd_node_sum[ROOT*GROUP_SUM_W+:GROUP_SUM_W];
+  assign fpd_group_sum_low = fpd_node_sum_low[ROOT*SUM_LOW_W+:SUM_LOW_W];
+  assign fpd_group_sum_high = fpd_node_sum_high[ROOT*SUM_HIGH_W+:SUM_HIGH_W];
 
   // tags through the trees
   reg [TREE_LAT-1:0] fpd_tree_valid;
@@ -383,31 +395,29 @@ module sfu_fpd #(
   end
 
   // Running peak and noise sum. The noise sum is wider than 32 bits, so
-  // its carry crosses into the upper half one cycle later.
+  // the carries of its low half cross into the upper half a cycle later.
   reg [NOISE_LO_W-1:0] fpd_noise_lo;
-  reg fpd_noise_carry;
+  reg [NOISE_CARRY_W-1:0] fpd_noise_carry;
   reg [NOISE_HI_W-1:0] fpd_noise_hi;
 
-  wire [NOISE_LO_W:0] fpd_noise_lo_sum;
-  wire [NOISE_SUM_W-1:0] fpd_group_sum_wide;
+  wire [NOISE_LO_W+NOISE_CARRY_W-1:0] fpd_noise_lo_sum;
   wire fpd_noise_add;
-  assign fpd_group_sum_wide = {{(NOISE_SUM_W - GROUP_SUM_W) {1'b0}}, fpd_group_sum};
   assign fpd_noise_add = fpd_root_valid && fpd_root_noise;
-  assign fpd_noise_lo_sum = {1'b0, fpd_noise_lo} +
-      {1'b0, fpd_noise_add ? fpd_group_sum_wide[NOISE_LO_W-1:0] : {NOISE_LO_W{1'b0}}};
+  assign fpd_noise_lo_sum = {{NOISE_CARRY_W{1'b0}}, fpd_noise_lo} +
+      {1'b0, fpd_noise_add ? fpd_group_sum_low : {SUM_LOW_W{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fpd_peak <= {MAG_W{1'b0}};
       fpd_peak_at <= {INDEX_W{1'b0}};
       fpd_noise_lo <= {NOISE_LO_W{1'b0}};
-      fpd_noise_carry <= 1'b0;
+      fpd_noise_carry <= {NOISE_CARRY_W{1'b0}};
       fpd_noise_hi <= {NOISE_HI_W{1'b0}};
     end else if ((fpd_state == FPD_IDLE) && fft_cir_done) begin
       fpd_peak <= {MAG_W{1'b0}};
       fpd_peak_at <= {INDEX_W{1'b0}};
       fpd_noise_lo <= {NOISE_LO_W{1'b0}};
-      fpd_noise_carry <= 1'b0;
+      fpd_noise_carry <= {NOISE_CARRY_W{1'b0}};
       fpd_noise_hi <= {NOISE_HI_W{1'b0}};
     end else begin
       if (fpd_root_valid && (fpd_group_peak > fpd_peak)) begin
@@ -416,10 +426,11 @@ module sfu_fpd #(
       end
 
       fpd_noise_lo <= fpd_noise_lo_sum[NOISE_LO_W-1:0];
-      fpd_noise_carry <= fpd_noise_lo_sum[NOISE_LO_W];
+      fpd_noise_carry <= fpd_noise_lo_sum[NOISE_LO_W+:NOISE_CARRY_W];
       fpd_noise_hi <= fpd_noise_hi +
-          (fpd_noise_add ? fpd_group_sum_wide[NOISE_SUM_W-1:NOISE_LO_W] : {NOISE_HI_W{1'b0}}) +
-          {{(NOISE_HI_W - 1) {1'b0}}, fpd_noise_carry};
+          {{(NOISE_HI_W - SUM_HIGH_W) {1'b0}},
+           fpd_noise_add ? fpd_group_sum_high : {SUM_HIGH_W{1'b0}}} +
+          {{(NOISE_HI_W - NOISE_CARRY_W) {1'b0}}, fpd_noise_carry};
     end
   end
 
@@ -435,38 +446,40 @@ module sfu_fpd #(
   wire fpd_unused_noise_bits;
   assign fpd_unused_noise_bits = ^fpd_noise_sum[NOISE_SHIFT-1:0];
 
-  // Each 8-bit product is built from four 2-bit slice products, which
-  // are summed into nibble products a stage later. Whole nibble products
-  // in the first stage missed the clock behind the fan-out of the factors.
-  wire [PART_PRODUCT_W-1:0] fpd_noise_part_lo;
-  wire [PART_PRODUCT_W-1:0] fpd_noise_part_hi;
-  wire [PART_PRODUCT_W-1:0] fpd_peak_part_lo;
-  wire [PART_PRODUCT_W-1:0] fpd_peak_part_hi;
-  reg [FACTOR_SLICES*SLICE_PRODUCT_W-1:0] fpd_noise_slice_s1;
-  reg [FACTOR_SLICES*SLICE_PRODUCT_W-1:0] fpd_peak_slice_s1;
-  reg [PART_PRODUCT_W-1:0] fpd_noise_part_lo_s2;
-  reg [PART_PRODUCT_W-1:0] fpd_noise_part_hi_s2;
-  reg [PART_PRODUCT_W-1:0] fpd_peak_part_lo_s2;
-  reg [PART_PRODUCT_W-1:0] fpd_peak_part_hi_s2;
-  reg [THRESH_W-1:0] fpd_noise_level_s3;
-  reg [THRESH_W-1:0] fpd_peak_level_s3;
+  // The levels take five cycles. Each operand is split at bit 13 and each
+  // factor into four 2-bit slices, whose products are registered first. The
+  // slices are summed into nibble products and then into byte products of
+  // each half, the halves are joined and scaled, and the larger level is the
+  // threshold. No add in this chain is wider than 21 bits.
+  reg [FACTOR_SLICES*LEVEL_SLICE_LOW_W-1:0] fpd_noise_slice_low_s1;
+  reg [FACTOR_SLICES*LEVEL_SLICE_HIGH_W-1:0] fpd_noise_slice_high_s1;
+  reg [FACTOR_SLICES*LEVEL_SLICE_LOW_W-1:0] fpd_peak_slice_low_s1;
+  reg [FACTOR_SLICES*LEVEL_SLICE_HIGH_W-1:0] fpd_peak_slice_high_s1;
+  reg [2*LEVEL_NIBBLE_LOW_W-1:0] fpd_noise_nibble_low_s2;
+  reg [2*LEVEL_NIBBLE_HIGH_W-1:0] fpd_noise_nibble_high_s2;
+  reg [2*LEVEL_NIBBLE_LOW_W-1:0] fpd_peak_nibble_low_s2;
+  reg [2*LEVEL_NIBBLE_HIGH_W-1:0] fpd_peak_nibble_high_s2;
+  // the scaling drops the low bits of the low bytes
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LEVEL_BYTE_LOW_W-1:0] fpd_noise_byte_low_s3;
+  reg [LEVEL_BYTE_LOW_W-1:0] fpd_peak_byte_low_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LEVEL_BYTE_HIGH_W-1:0] fpd_noise_byte_high_s3;
+  reg [LEVEL_BYTE_HIGH_W-1:0] fpd_peak_byte_high_s3;
+  reg [THRESH_W-1:0] fpd_noise_level_s4;
+  reg [THRESH_W-1:0] fpd_peak_level_s4;
   reg [THRESH_W-1:0] fpd_threshold;
 
-  // nibble products from their slices
-  assign fpd_noise_part_lo = {{FACTOR_SLICE_W{1'b0}}, fpd_noise_slice_s1[0+:SLICE_PRODUCT_W]} +
-      {fpd_noise_slice_s1[SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
-  assign fpd_noise_part_hi = {{FACTOR_SLICE_W{1'b0}}, fpd_noise_slice_s1[2*SLICE_PRODUCT_W+:SLICE_PRODUCT_W]} +
-      {fpd_noise_slice_s1[3*SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
-  assign fpd_peak_part_lo = {{FACTOR_SLICE_W{1'b0}}, fpd_peak_slice_s1[0+:SLICE_PRODUCT_W]} +
-      {fpd_peak_slice_s1[SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
-  assign fpd_peak_part_hi = {{FACTOR_SLICE_W{1'b0}}, fpd_peak_slice_s1[2*SLICE_PRODUCT_W+:SLICE_PRODUCT_W]} +
-      {fpd_peak_slice_s1[3*SLICE_PRODUCT_W+:SLICE_PRODUCT_W], {FACTOR_SLICE_W{1'b0}}};
-
-  // floor(x * f / 16) and floor(x * f / 256) from the nibble products
+  // floor(x * f / 16) and floor(x * f / 256) from the byte products
   wire [THRESH_W-1:0] fpd_noise_level;
-  wire [THRESH_W-1:0] fpd_peak_level_x16;
-  assign fpd_noise_level = fpd_noise_part_hi_s2 + (fpd_noise_part_lo_s2 >> FACTOR_HALF_W);
-  assign fpd_peak_level_x16 = fpd_peak_part_hi_s2 + (fpd_peak_part_lo_s2 >> FACTOR_HALF_W);
+  wire [THRESH_W-1:0] fpd_peak_level;
+  assign fpd_noise_level = {fpd_noise_byte_high_s3, {(LEVEL_LOW_W - FACTOR_HALF_W) {1'b0}}} +
+      {{(THRESH_W - LEVEL_BYTE_LOW_W + FACTOR_HALF_W) {1'b0}},
+       fpd_noise_byte_low_s3[LEVEL_BYTE_LOW_W-1:FACTOR_HALF_W]};
+  assign fpd_peak_level = {
+    {FACTOR_HALF_W{1'b0}}, fpd_peak_byte_high_s3, {(LEVEL_LOW_W - FACTOR_W) {1'b0}}
+  } + {{(THRESH_W - LEVEL_BYTE_LOW_W + FACTOR_W) {1'b0}},
+       fpd_peak_byte_low_s3[LEVEL_BYTE_LOW_W-1:FACTOR_W]};
 
   // search-back window, 0 means N/8
   wire [INDEX_W-1:0] fpd_window;
@@ -485,25 +498,51 @@ module sfu_fpd #(
       (fpd_window_start[LANE_W-1:0] > fpd_peak_lane);
 
   integer slice;
+  integer pair;
 
   always @(posedge clk) begin
     if (fpd_state == FPD_THRESH) begin
       for (slice = 0; slice < FACTOR_SLICES; slice = slice + 1) begin
-        fpd_noise_slice_s1[slice*SLICE_PRODUCT_W+:SLICE_PRODUCT_W] <=
-            fpd_noise_mean * fpd_noise_factor[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
-        fpd_peak_slice_s1[slice*SLICE_PRODUCT_W+:SLICE_PRODUCT_W] <=
-            fpd_peak * fpd_peak_frac[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
+        fpd_noise_slice_low_s1[slice*LEVEL_SLICE_LOW_W+:LEVEL_SLICE_LOW_W] <=
+            fpd_noise_mean[0+:LEVEL_LOW_W] * fpd_noise_factor[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
+        fpd_noise_slice_high_s1[slice*LEVEL_SLICE_HIGH_W+:LEVEL_SLICE_HIGH_W] <=
+            fpd_noise_mean[LEVEL_LOW_W+:LEVEL_HIGH_W] *
+            fpd_noise_factor[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
+        fpd_peak_slice_low_s1[slice*LEVEL_SLICE_LOW_W+:LEVEL_SLICE_LOW_W] <=
+            fpd_peak[0+:LEVEL_LOW_W] * fpd_peak_frac[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
+        fpd_peak_slice_high_s1[slice*LEVEL_SLICE_HIGH_W+:LEVEL_SLICE_HIGH_W] <=
+            fpd_peak[LEVEL_LOW_W+:LEVEL_HIGH_W] *
+            fpd_peak_frac[slice*FACTOR_SLICE_W+:FACTOR_SLICE_W];
       end
 
-      fpd_noise_part_lo_s2 <= fpd_noise_part_lo;
-      fpd_noise_part_hi_s2 <= fpd_noise_part_hi;
-      fpd_peak_part_lo_s2 <= fpd_peak_part_lo;
-      fpd_peak_part_hi_s2 <= fpd_peak_part_hi;
+      for (pair = 0; pair < 2; pair = pair + 1) begin
+        fpd_noise_nibble_low_s2[pair*LEVEL_NIBBLE_LOW_W+:LEVEL_NIBBLE_LOW_W] <=
+            {{FACTOR_SLICE_W{1'b0}}, fpd_noise_slice_low_s1[2*pair*LEVEL_SLICE_LOW_W+:LEVEL_SLICE_LOW_W]} +
+            {fpd_noise_slice_low_s1[(2*pair+1)*LEVEL_SLICE_LOW_W+:LEVEL_SLICE_LOW_W], {FACTOR_SLICE_W{1'b0}}};
+        fpd_noise_nibble_high_s2[pair*LEVEL_NIBBLE_HIGH_W+:LEVEL_NIBBLE_HIGH_W] <=
+            {{FACTOR_SLICE_W{1'b0}}, fpd_noise_slice_high_s1[2*pair*LEVEL_SLICE_HIGH_W+:LEVEL_SLICE_HIGH_W]} +
+            {fpd_noise_slice_high_s1[(2*pair+1)*LEVEL_SLICE_HIGH_W+:LEVEL_SLICE_HIGH_W], {FACTOR_SLICE_W{1'b0}}};
+        fpd_peak_nibble_low_s2[pair*LEVEL_NIBBLE_LOW_W+:LEVEL_NIBBLE_LOW_W] <=
+            {{FACTOR_SLICE_W{1'b0}}, fpd_peak_slice_low_s1[2*pair*LEVEL_SLICE_LOW_W+:LEVEL_SLICE_LOW_W]} +
+            {fpd_peak_slice_low_s1[(2*pair+1)*LEVEL_SLICE_LOW_W+:LEVEL_SLICE_LOW_W], {FACTOR_SLICE_W{1'b0}}};
+        fpd_peak_nibble_high_s2[pair*LEVEL_NIBBLE_HIGH_W+:LEVEL_NIBBLE_HIGH_W] <=
+            {{FACTOR_SLICE_W{1'b0}}, fpd_peak_slice_high_s1[2*pair*LEVEL_SLICE_HIGH_W+:LEVEL_SLICE_HIGH_W]} +
+            {fpd_peak_slice_high_s1[(2*pair+1)*LEVEL_SLICE_HIGH_W+:LEVEL_SLICE_HIGH_W], {FACTOR_SLICE_W{1'b0}}};
+      end
 
-      fpd_noise_level_s3 <= fpd_noise_level;
-      fpd_peak_level_s3 <= fpd_peak_level_x16 >> FACTOR_HALF_W;
-      fpd_threshold <= (fpd_noise_level_s3 > fpd_peak_level_s3) ? fpd_noise_level_s3 :
-          fpd_peak_level_s3;
+      fpd_noise_byte_low_s3 <= {{FACTOR_HALF_W{1'b0}}, fpd_noise_nibble_low_s2[0+:LEVEL_NIBBLE_LOW_W]} +
+          {fpd_noise_nibble_low_s2[LEVEL_NIBBLE_LOW_W+:LEVEL_NIBBLE_LOW_W], {FACTOR_HALF_W{1'b0}}};
+      fpd_noise_byte_high_s3 <= {{FACTOR_HALF_W{1'b0}}, fpd_noise_nibble_high_s2[0+:LEVEL_NIBBLE_HIGH_W]} +
+          {fpd_noise_nibble_high_s2[LEVEL_NIBBLE_HIGH_W+:LEVEL_NIBBLE_HIGH_W], {FACTOR_HALF_W{1'b0}}};
+      fpd_peak_byte_low_s3 <= {{FACTOR_HALF_W{1'b0}}, fpd_peak_nibble_low_s2[0+:LEVEL_NIBBLE_LOW_W]} +
+          {fpd_peak_nibble_low_s2[LEVEL_NIBBLE_LOW_W+:LEVEL_NIBBLE_LOW_W], {FACTOR_HALF_W{1'b0}}};
+      fpd_peak_byte_high_s3 <= {{FACTOR_HALF_W{1'b0}}, fpd_peak_nibble_high_s2[0+:LEVEL_NIBBLE_HIGH_W]} +
+          {fpd_peak_nibble_high_s2[LEVEL_NIBBLE_HIGH_W+:LEVEL_NIBBLE_HIGH_W], {FACTOR_HALF_W{1'b0}}};
+
+      fpd_noise_level_s4 <= fpd_noise_level;
+      fpd_peak_level_s4 <= fpd_peak_level;
+      fpd_threshold <= (fpd_noise_level_s4 > fpd_peak_level_s4) ? fpd_noise_level_s4 :
+          fpd_peak_level_s4;
 
       fpd_start_group <= fpd_window_start[INDEX_W-1:LANE_W];
       fpd_start_lane <= fpd_window_start[LANE_W-1:0];

@@ -55,6 +55,7 @@ module sfu_fpd_interp_core #(
   reg [INTERP_LANE_LAT-1:0] interp_lane_valid;
   reg [INTERP_LANE_LAT-1:0] interp_lane_half;
   reg [INTERP_SQUARE_LAT-1:0] interp_square_valid;
+  reg interp_power_valid;
   reg interp_mag_valid;
   reg [INTERP_POINT_W-1:0] interp_seen;
   reg interp_edge_wait;
@@ -77,21 +78,27 @@ module sfu_fpd_interp_core #(
   reg [HALF_WINDOW_W-1:0] interp_lane_s5;
   // The terms keep product bits 31:14 and the squares never reach bit 31.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*INTERP_SLOTS*INTERP_PRODUCT_W-1:0] interp_product_s8;
-  wire [INTERP_SQUARE_W-1:0] interp_square_s13;
+  wire [2*INTERP_SLOTS*INTERP_PRODUCT_W-1:0] interp_product_s12;
+  wire [INTERP_SQUARE_W-1:0] interp_square_s21;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [2*INTERP_THIRD_W-1:0] interp_third_s9;
+  reg [2*INTERP_THIRD_W-1:0] interp_third_s13;
   reg [INTERP_THIRD_W-1:0] interp_first_re;
   reg [INTERP_THIRD_W-1:0] interp_first_im;
   reg [INTERP_POWER_W-1:0] interp_square_hold;
-  reg [INTERP_FINE_W-1:0] interp_square_operand_s10;
-  reg [INTERP_FINE_W-1:0] interp_fine_im_s10;
-  reg [INTERP_MAG_W-1:0] interp_mag_s14;
+  reg [INTERP_FINE_W-1:0] interp_square_operand_s14;
+  reg [INTERP_FINE_W-1:0] interp_fine_im_s14;
+  reg [INTERP_POWER_LOW_W:0] interp_power_low_s22;
+  reg [INTERP_POWER_W-INTERP_POWER_LOW_W-1:0] interp_hold_top_s22;
+  reg [INTERP_POWER_W-INTERP_POWER_LOW_W-1:0] interp_square_top_s22;
+  reg [INTERP_MAG_W-1:0] interp_mag_s23;
 
   // search state
   reg [INTERP_MAG_W-1:0] interp_edge_mag;
   reg [INTERP_MAG_W-1:0] interp_mag_prev;
   reg [INTERP_MAG_W-1:0] interp_mag_prev2;
+  reg interp_rise;
+  wire interp_replay_next;
+  reg interp_prev_above;
   reg [INTERP_POINT_W-1:0] interp_pick_point;
   reg [INTERP_MAG_W-1:0] interp_pick_left;
   reg [INTERP_MAG_W-1:0] interp_pick_mid;
@@ -100,15 +107,25 @@ module sfu_fpd_interp_core #(
   reg [INTERP_MAG_W-1:0] interp_best_mag;
 
   // parabola and divider
+  reg interp_parabola_half;
+  reg interp_parabola_split;
+  reg [INTERP_SIDE_LOW_W:0] interp_num_low;
+  reg [INTERP_SIDE_LOW_W:0] interp_side_low;
+  reg [INTERP_MAG_W-INTERP_SIDE_LOW_W-1:0] interp_left_top;
+  reg [INTERP_MAG_W-INTERP_SIDE_LOW_W-1:0] interp_right_top;
   reg interp_parabola_ready;
   reg [INTERP_NUM_W-1:0] interp_num;
   reg [INTERP_NUM_W-1:0] interp_side_sum;
   reg interp_negative;
   reg [INTERP_MAG_W-1:0] interp_num_abs;
+  reg [INTERP_DEN_LOW_W:0] interp_den_low;
+  reg [INTERP_DEN_W-INTERP_DEN_LOW_W-2:0] interp_mid_top;
+  reg [INTERP_DEN_W-INTERP_DEN_LOW_W-2:0] interp_side_top;
   reg [INTERP_DEN_W-1:0] interp_den;
+  reg [INTERP_DEN_LOW_W:0] interp_dividend_low;
   reg [INTERP_REM_W-1:0] interp_rem;
   reg [INTERP_REM_W-1:0] interp_divisor;
-  reg [INTERP_REM_W:0] interp_trial;
+  reg [INTERP_DIV_LOW_W:0] interp_trial_low;
   reg interp_div_decide;
   reg [INTERP_QUOT_W-2:0] interp_quotient;
   reg interp_finish;
@@ -290,7 +307,7 @@ module sfu_fpd_interp_core #(
           .clk(clk),
           .interp_mul_a(interp_sample_re),
           .interp_mul_b(interp_coef),
-          .interp_mul_product_s3(interp_product_s8[(2*slot)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
+          .interp_mul_product_s7(interp_product_s12[(2*slot)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
       );
 
       sfu_fpd_interp_mul #(
@@ -300,7 +317,7 @@ module sfu_fpd_interp_core #(
           .clk(clk),
           .interp_mul_a(interp_sample_im),
           .interp_mul_b(interp_coef_copy),
-          .interp_mul_product_s3(interp_product_s8[(2*slot+1)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
+          .interp_mul_product_s7(interp_product_s12[(2*slot+1)*INTERP_PRODUCT_W+:INTERP_PRODUCT_W])
       );
     end
   endgenerate
@@ -314,12 +331,12 @@ module sfu_fpd_interp_core #(
       wire signed [INTERP_TERM_W-1:0] interp_term1;
       wire signed [INTERP_TERM_W-1:0] interp_term2;
 
-      assign interp_term0 = interp_product_s8[(0+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
-      assign interp_term1 = interp_product_s8[(2+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
-      assign interp_term2 = interp_product_s8[(4+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term0 = interp_product_s12[(0+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term1 = interp_product_s12[(2+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
+      assign interp_term2 = interp_product_s12[(4+component)*INTERP_PRODUCT_W+INTERP_COEF_FRAC+:INTERP_TERM_W];
 
       always @(posedge clk) begin
-        interp_third_s9[component*INTERP_THIRD_W+:INTERP_THIRD_W] <=
+        interp_third_s13[component*INTERP_THIRD_W+:INTERP_THIRD_W] <=
             {{2{interp_term0[INTERP_TERM_W-1]}}, interp_term0} +
             {{2{interp_term1[INTERP_TERM_W-1]}}, interp_term1} +
             {{2{interp_term2[INTERP_TERM_W-1]}}, interp_term2};
@@ -328,10 +345,10 @@ module sfu_fpd_interp_core #(
   endgenerate
 
   // fine point value, quarter scale
-  wire interp_valid_s9 = interp_lane_valid[INTERP_LANE_LAT-1];
-  wire interp_half_s9 = interp_lane_half[INTERP_LANE_LAT-1];
-  wire signed [INTERP_THIRD_W-1:0] interp_third_re = interp_third_s9[0+:INTERP_THIRD_W];
-  wire signed [INTERP_THIRD_W-1:0] interp_third_im = interp_third_s9[INTERP_THIRD_W+:INTERP_THIRD_W];
+  wire interp_valid_s13 = interp_lane_valid[INTERP_LANE_LAT-1];
+  wire interp_half_s13 = interp_lane_half[INTERP_LANE_LAT-1];
+  wire signed [INTERP_THIRD_W-1:0] interp_third_re = interp_third_s13[0+:INTERP_THIRD_W];
+  wire signed [INTERP_THIRD_W-1:0] interp_third_im = interp_third_s13[INTERP_THIRD_W+:INTERP_THIRD_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [INTERP_SUM_W-1:0] interp_sum_re;
   wire signed [INTERP_SUM_W-1:0] interp_sum_im;
@@ -343,7 +360,7 @@ module sfu_fpd_interp_core #(
       {interp_third_im[INTERP_THIRD_W-1], interp_third_im};
 
   always @(posedge clk) begin
-    if (interp_valid_s9 && !interp_half_s9) begin
+    if (interp_valid_s13 && !interp_half_s13) begin
       interp_first_re <= interp_third_re;
       interp_first_im <= interp_third_im;
     end
@@ -354,11 +371,11 @@ module sfu_fpd_interp_core #(
   // imaginary part follows a cycle later, to keep the select mux off the
   // multiplier inputs.
   always @(posedge clk) begin
-    if (interp_valid_s9 && interp_half_s9) begin
-      interp_square_operand_s10 <= interp_sum_re[INTERP_FINE_SHIFT+:INTERP_FINE_W];
-      interp_fine_im_s10 <= interp_sum_im[INTERP_FINE_SHIFT+:INTERP_FINE_W];
+    if (interp_valid_s13 && interp_half_s13) begin
+      interp_square_operand_s14 <= interp_sum_re[INTERP_FINE_SHIFT+:INTERP_FINE_W];
+      interp_fine_im_s14 <= interp_sum_im[INTERP_FINE_SHIFT+:INTERP_FINE_W];
     end else if (interp_square_valid[0]) begin
-      interp_square_operand_s10 <= interp_fine_im_s10;
+      interp_square_operand_s14 <= interp_fine_im_s14;
     end
   end
 
@@ -366,12 +383,14 @@ module sfu_fpd_interp_core #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interp_square_valid <= {INTERP_SQUARE_LAT{1'b0}};
+      interp_power_valid <= 1'b0;
       interp_mag_valid <= 1'b0;
     end else begin
       interp_square_valid <= {
-        interp_square_valid[INTERP_SQUARE_LAT-2:0], interp_valid_s9 && interp_half_s9
+        interp_square_valid[INTERP_SQUARE_LAT-2:0], interp_valid_s13 && interp_half_s13
       };
-      interp_mag_valid <= interp_square_valid[INTERP_SQUARE_LAT-1];
+      interp_power_valid <= interp_square_valid[INTERP_SQUARE_LAT-1];
+      interp_mag_valid <= interp_power_valid;
     end
   end
 
@@ -380,25 +399,44 @@ module sfu_fpd_interp_core #(
       .B_W(INTERP_FINE_W)
   ) u_square (
       .clk(clk),
-      .interp_mul_a(interp_square_operand_s10),
-      .interp_mul_b(interp_square_operand_s10),
-      .interp_mul_product_s3(interp_square_s13)
+      .interp_mul_a(interp_square_operand_s14),
+      .interp_mul_b(interp_square_operand_s14),
+      .interp_mul_product_s7(interp_square_s21)
   );
 
   always @(posedge clk) begin
     if (interp_square_valid[INTERP_SQUARE_LAT-2]) begin
-      interp_square_hold <= interp_square_s13[INTERP_POWER_W-1:0];
+      interp_square_hold <= interp_square_s21[INTERP_POWER_W-1:0];
+    end
+  end
+
+  // The power is summed in two halves a cycle apart, because the whole
+  // 31-bit add left too little slack.
+  always @(posedge clk) begin
+    if (interp_square_valid[INTERP_SQUARE_LAT-1]) begin
+      interp_power_low_s22 <= {1'b0, interp_square_hold[INTERP_POWER_LOW_W-1:0]} +
+          {1'b0, interp_square_s21[INTERP_POWER_LOW_W-1:0]};
+      interp_hold_top_s22 <= interp_square_hold[INTERP_POWER_W-1:INTERP_POWER_LOW_W];
+      interp_square_top_s22 <= interp_square_s21[INTERP_POWER_W-1:INTERP_POWER_LOW_W];
     end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
   wire [INTERP_POWER_W-1:0] interp_power;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign interp_power = interp_square_hold + interp_square_s13[INTERP_POWER_W-1:0];
+  assign interp_power = {
+    interp_hold_top_s22 + interp_square_top_s22 +
+        {{(INTERP_POWER_W - INTERP_POWER_LOW_W - 1) {1'b0}}, interp_power_low_s22[INTERP_POWER_LOW_W]},
+    interp_power_low_s22[INTERP_POWER_LOW_W-1:0]
+  };
 
+  // The held edge power is loaded in the free cycle after point 7, so the
+  // search always takes its input from this register.
   always @(posedge clk) begin
-    if (interp_square_valid[INTERP_SQUARE_LAT-1]) begin
-      interp_mag_s14 <= interp_power[INTERP_POWER_W-1:INTERP_MAG_SHIFT];
+    if (interp_replay_next) begin
+      interp_mag_s23 <= interp_edge_mag;
+    end else if (interp_power_valid) begin
+      interp_mag_s23 <= interp_power[INTERP_POWER_W-1:INTERP_MAG_SHIFT];
     end
   end
 
@@ -408,6 +446,10 @@ module sfu_fpd_interp_core #(
 
   // The edge power arrives first and is held. Point 8 is then replayed from
   // it in the free cycle after point 7, so the search walks 0 to 31 in order.
+
+  assign interp_replay_next = interp_mag_valid && !interp_edge_wait &&
+      (interp_seen == INTERP_EDGE_POINT[INTERP_POINT_W-1:0] - 1'b1);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interp_edge_wait <= 1'b0;
@@ -418,28 +460,26 @@ module sfu_fpd_interp_core #(
         interp_edge_wait <= 1'b1;
       end else if (interp_mag_valid && interp_edge_wait) begin
         interp_edge_wait <= 1'b0;
-        interp_edge_mag  <= interp_mag_s14;
+        interp_edge_mag  <= interp_mag_s23;
       end
-      interp_replay <= interp_mag_valid && !interp_edge_wait &&
-          (interp_seen == INTERP_EDGE_POINT[INTERP_POINT_W-1:0] - 1'b1);
+      interp_replay <= interp_replay_next;
     end
   end
 
   wire interp_step = (interp_mag_valid && !interp_edge_wait) || interp_replay;
-  wire [INTERP_MAG_W-1:0] interp_step_mag = interp_replay ? interp_edge_mag : interp_mag_s14;
 
   // Point j arriving decides candidate j-1 against both neighbours. The
-  // last point is 31, so candidates stop at 30 without a check.
+  // last point is 31, so candidates stop at 30 without a check. The rise
+  // from j-2 to j-1 and the edge test of j-1 were registered with j-1.
   wire [INTERP_POINT_W-1:0] interp_candidate = interp_seen - 1'b1;
   wire interp_in_range = (interp_seen > INTERP_FIRST[INTERP_POINT_W-1:0]);
-  wire interp_is_peak = (interp_mag_prev > interp_mag_prev2) &&
-      (interp_mag_prev >= interp_step_mag);
+  wire interp_is_peak = interp_rise && (interp_mag_prev >= interp_mag_s23);
   wire interp_last_point = (interp_seen == INTERP_POINTS[INTERP_POINT_W-1:0] - 1'b1);
 
   // A ripple of the FIR ahead of the edge can form a small maximum. We pass
   // over every maximum below the edge power, because a first path is never
   // weaker than the first sample above the threshold.
-  wire interp_above_edge = (interp_mag_prev >= interp_edge_mag);
+  wire interp_above_edge = interp_prev_above;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -448,6 +488,8 @@ module sfu_fpd_interp_core #(
       interp_found <= 1'b0;
       interp_mag_prev <= {INTERP_MAG_W{1'b0}};
       interp_mag_prev2 <= {INTERP_MAG_W{1'b0}};
+      interp_rise <= 1'b0;
+      interp_prev_above <= 1'b0;
       interp_pick_point <= {INTERP_POINT_W{1'b0}};
       interp_pick_left <= {INTERP_MAG_W{1'b0}};
       interp_pick_mid <= {INTERP_MAG_W{1'b0}};
@@ -462,8 +504,10 @@ module sfu_fpd_interp_core #(
         interp_found <= 1'b0;
       end else if (interp_step) begin
         interp_seen <= interp_seen + 1'b1;
-        interp_mag_prev <= interp_step_mag;
+        interp_mag_prev <= interp_mag_s23;
         interp_mag_prev2 <= interp_mag_prev;
+        interp_rise <= (interp_mag_s23 > interp_mag_prev);
+        interp_prev_above <= (interp_mag_s23 >= interp_edge_mag);
         interp_searched <= interp_last_point;
 
         // first peak at or above the edge wins
@@ -472,7 +516,7 @@ module sfu_fpd_interp_core #(
           interp_pick_point <= interp_candidate;
           interp_pick_left <= interp_mag_prev2;
           interp_pick_mid <= interp_mag_prev;
-          interp_pick_right <= interp_step_mag;
+          interp_pick_right <= interp_mag_s23;
         end
 
         // largest candidate, kept in case there is no peak
@@ -489,49 +533,108 @@ module sfu_fpd_interp_core #(
   // parabola fraction
   // ------------------------------------------------------------------
 
-  // The fraction takes three stages before the divider, one add each:
-  // n and l + r, then |n| and d = 2m - l - r, then the dividend 8|n| + d.
+  // The fraction takes five stages before the divider: the low halves of
+  // n and l + r, their high halves, then |n| and the low half of
+  // d = 2m - l - r, then its high half with the low half of the dividend
+  // 8|n| + d, and the dividend's high half at the divider's set-up. Whole
+  // adds of 25 and 26 bits left too little slack.
   wire [INTERP_NUM_W-1:0] interp_num_next;
   wire [INTERP_NUM_W-1:0] interp_side_sum_next;
-  assign interp_num_next = {1'b0, interp_pick_right} - {1'b0, interp_pick_left};
-  assign interp_side_sum_next = {1'b0, interp_pick_left} + {1'b0, interp_pick_right};
+  assign interp_num_next = {
+    {1'b0, interp_right_top} - {1'b0, interp_left_top} -
+        {{(INTERP_NUM_W - INTERP_SIDE_LOW_W - 1) {1'b0}}, interp_num_low[INTERP_SIDE_LOW_W]},
+    interp_num_low[INTERP_SIDE_LOW_W-1:0]
+  };
+  assign interp_side_sum_next = {
+    {1'b0, interp_left_top} + {1'b0, interp_right_top} +
+        {{(INTERP_NUM_W - INTERP_SIDE_LOW_W - 1) {1'b0}}, interp_side_low[INTERP_SIDE_LOW_W]},
+    interp_side_low[INTERP_SIDE_LOW_W-1:0]
+  };
 
-  // Every restoring step takes two cycles, the trial subtraction and then
-  // the choice on its borrow, because both in one cycle missed the clock.
-  wire interp_fits = ~interp_trial[INTERP_REM_W];
+  wire [INTERP_DEN_W-INTERP_DEN_LOW_W-1:0] interp_den_high;
+  wire [INTERP_DEN_LOW_W:0] interp_dividend_low_next;
+  wire [INTERP_REM_W-INTERP_DEN_LOW_W-1:0] interp_dividend_high;
+  assign interp_den_high = {1'b0, interp_mid_top} - {1'b0, interp_side_top} -
+      {{(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}}, interp_den_low[INTERP_DEN_LOW_W]};
+  assign interp_dividend_low_next = {
+    1'b0, interp_num_abs[INTERP_DEN_LOW_W-4:0], 3'b000
+  } + {1'b0, interp_den_low[INTERP_DEN_LOW_W-1:0]};
+  assign interp_dividend_high = {
+    2'b00, interp_num_abs[INTERP_MAG_W-1:INTERP_DEN_LOW_W-3]
+  } + {3'b000, interp_den[INTERP_DEN_W-1:INTERP_DEN_LOW_W]} +
+      {{(INTERP_REM_W - INTERP_DEN_LOW_W - 1) {1'b0}}, interp_dividend_low[INTERP_DEN_LOW_W]};
+
+  // Every restoring step takes two cycles. The first registers the low
+  // half of the trial difference and its borrow, and the second finishes
+  // the high half and keeps or drops the difference by its sign.
+  wire [INTERP_REM_W-INTERP_DIV_LOW_W:0] interp_trial_high;
+  assign interp_trial_high = {1'b0, interp_rem[INTERP_REM_W-1:INTERP_DIV_LOW_W]} -
+      {1'b0, interp_divisor[INTERP_REM_W-1:INTERP_DIV_LOW_W]} -
+      {{(INTERP_REM_W - INTERP_DIV_LOW_W) {1'b0}}, interp_trial_low[INTERP_DIV_LOW_W]};
+  wire interp_fits = ~interp_trial_high[INTERP_REM_W-INTERP_DIV_LOW_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      interp_parabola_half <= 1'b0;
       interp_parabola_valid <= 1'b0;
+      interp_parabola_split <= 1'b0;
+      interp_num_low <= {(INTERP_SIDE_LOW_W + 1) {1'b0}};
+      interp_side_low <= {(INTERP_SIDE_LOW_W + 1) {1'b0}};
+      interp_left_top <= {(INTERP_MAG_W - INTERP_SIDE_LOW_W) {1'b0}};
+      interp_right_top <= {(INTERP_MAG_W - INTERP_SIDE_LOW_W) {1'b0}};
       interp_parabola_ready <= 1'b0;
       interp_num <= {INTERP_NUM_W{1'b0}};
       interp_side_sum <= {INTERP_NUM_W{1'b0}};
       interp_negative <= 1'b0;
       interp_num_abs <= {INTERP_MAG_W{1'b0}};
+      interp_den_low <= {(INTERP_DEN_LOW_W + 1) {1'b0}};
+      interp_mid_top <= {(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}};
+      interp_side_top <= {(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}};
       interp_den <= {INTERP_DEN_W{1'b0}};
+      interp_dividend_low <= {(INTERP_DEN_LOW_W + 1) {1'b0}};
       interp_div_active <= 1'b0;
       interp_div_decide <= 1'b0;
       interp_div_step <= {DIV_STEP_W{1'b0}};
       interp_rem <= {INTERP_REM_W{1'b0}};
       interp_divisor <= {INTERP_REM_W{1'b0}};
-      interp_trial <= {(INTERP_REM_W + 1) {1'b0}};
+      interp_trial_low <= {(INTERP_DIV_LOW_W + 1) {1'b0}};
       interp_quotient <= {(INTERP_QUOT_W - 1) {1'b0}};
     end else begin
-      interp_parabola_valid <= interp_searched;
-      interp_parabola_ready <= interp_parabola_valid;
+      interp_parabola_half  <= interp_searched;
+      interp_parabola_valid <= interp_parabola_half;
+      interp_parabola_split <= interp_parabola_valid;
+      interp_parabola_ready <= interp_parabola_split;
 
-      // n = right - left and l + r
+      // n = right - left and l + r, low halves first
       if (interp_searched) begin
+        interp_num_low <= {1'b0, interp_pick_right[INTERP_SIDE_LOW_W-1:0]} -
+            {1'b0, interp_pick_left[INTERP_SIDE_LOW_W-1:0]};
+        interp_side_low <= {1'b0, interp_pick_left[INTERP_SIDE_LOW_W-1:0]} +
+            {1'b0, interp_pick_right[INTERP_SIDE_LOW_W-1:0]};
+        interp_left_top <= interp_pick_left[INTERP_MAG_W-1:INTERP_SIDE_LOW_W];
+        interp_right_top <= interp_pick_right[INTERP_MAG_W-1:INTERP_SIDE_LOW_W];
+      end
+
+      if (interp_parabola_half) begin
         interp_num <= interp_num_next;
         interp_side_sum <= interp_side_sum_next;
       end
 
-      // |n| and d = 2 mid - left - right
+      // |n| and the low half of d = 2 mid - left - right
       if (interp_parabola_valid) begin
         interp_negative <= interp_num[INTERP_NUM_W-1];
         interp_num_abs <= interp_num[INTERP_NUM_W-1] ? (~interp_num[INTERP_MAG_W-1:0] + 1'b1) :
             interp_num[INTERP_MAG_W-1:0];
-        interp_den <= {1'b0, interp_pick_mid, 1'b0} - {1'b0, interp_side_sum};
+        interp_den_low <= {1'b0, interp_pick_mid[INTERP_DEN_LOW_W-2:0], 1'b0} -
+            {1'b0, interp_side_sum[INTERP_DEN_LOW_W-1:0]};
+        interp_mid_top <= interp_pick_mid[INTERP_MAG_W-1:INTERP_DEN_LOW_W-1];
+        interp_side_top <= interp_side_sum[INTERP_NUM_W-1:INTERP_DEN_LOW_W];
+      end
+
+      // high half of d and low half of 8|n| + d
+      if (interp_parabola_split) begin
+        interp_den <= {interp_den_high, interp_den_low[INTERP_DEN_LOW_W-1:0]};
+        interp_dividend_low <= interp_dividend_low_next;
       end
 
       // round(4|n|/d) as floor((8|n| + d) / 2d), the divisor starting at 8d
@@ -539,18 +642,22 @@ module sfu_fpd_interp_core #(
         interp_div_active <= 1'b1;
         interp_div_decide <= 1'b0;
         interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b1;
-        interp_rem <= {2'b00, interp_num_abs, 3'b000} + {3'b000, interp_den};
+        interp_rem <= {interp_dividend_high, interp_dividend_low[INTERP_DEN_LOW_W-1:0]};
         interp_divisor <= {interp_den, 3'b000};
         interp_quotient <= {(INTERP_QUOT_W - 1) {1'b0}};
       end else if (interp_div_active && !interp_div_decide) begin
         interp_div_decide <= 1'b1;
-        interp_trial <= {1'b0, interp_rem} - {1'b0, interp_divisor};
+        interp_trial_low <= {1'b0, interp_rem[INTERP_DIV_LOW_W-1:0]} -
+            {1'b0, interp_divisor[INTERP_DIV_LOW_W-1:0]};
       end else if (interp_div_active) begin
         interp_div_decide <= 1'b0;
         interp_quotient <= {interp_quotient[INTERP_QUOT_W-3:0], interp_fits};
         interp_divisor <= interp_divisor >> 1;
         if (interp_fits) begin
-          interp_rem <= interp_trial[INTERP_REM_W-1:0];
+          interp_rem <= {
+            interp_trial_high[INTERP_REM_W-INTERP_DIV_LOW_W-1:0],
+            interp_trial_low[INTERP_DIV_LOW_W-1:0]
+          };
         end
         if (interp_div_step == {DIV_STEP_W{1'b0}}) begin
           interp_div_active <= 1'b0;

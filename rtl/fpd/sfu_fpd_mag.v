@@ -1,11 +1,11 @@
-// Magnitude max(|re|, |im|) + min(|re|, |im|) / 2 of one CIR group, three stages
+// Magnitude max(|re|, |im|) + min(|re|, |im|) / 2 of one CIR group, four stages
 
 module sfu_fpd_mag #(
     parameter FFT_N = 1024
 ) (
     clk,
     fpd_cir_data,
-    fpd_mag_s3
+    fpd_mag_s4
 );
 
   // The shared size list also sizes the accumulator, which we never use.
@@ -20,12 +20,18 @@ module sfu_fpd_mag #(
 
   input wire clk;
   input wire [LANES*CIR_WORD_W-1:0] fpd_cir_data;
-  output reg [LANES*MAG_W-1:0] fpd_mag_s3;
+  output reg [LANES*MAG_W-1:0] fpd_mag_s4;
 
   reg [LANES*CIR_W-1:0] fpd_abs_re_s1;
   reg [LANES*CIR_W-1:0] fpd_abs_im_s1;
   reg [LANES*CIR_W-1:0] fpd_max_s2;
+  // the halving drops bit 0 of the smaller component
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [LANES*CIR_W-1:0] fpd_min_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LANES*(MAG_LOW_W+1)-1:0] fpd_sum_low_s3;
+  reg [LANES*(CIR_W-MAG_LOW_W)-1:0] fpd_max_top_s3;
+  reg [LANES*(CIR_W-MAG_LOW_W)-1:0] fpd_min_top_s3;
 
   genvar lane;
   generate
@@ -59,9 +65,26 @@ module sfu_fpd_mag #(
             fpd_abs_im_s1[lane*CIR_W+:CIR_W];
       end
 
+      // The sum takes its low half in one stage and the top with the carry
+      // in the next, because the whole 25-bit add left too little slack.
       always @(posedge clk) begin
-        fpd_mag_s3[lane*MAG_W+:MAG_W] <= {1'b0, fpd_max_s2[lane*CIR_W+:CIR_W]} +
-            ({1'b0, fpd_min_s2[lane*CIR_W+:CIR_W]} >> 1);
+        fpd_sum_low_s3[lane*(MAG_LOW_W+1)+:MAG_LOW_W+1] <=
+            {1'b0, fpd_max_s2[lane*CIR_W+:MAG_LOW_W]} +
+            {1'b0, fpd_min_s2[lane*CIR_W+1+:MAG_LOW_W]};
+        fpd_max_top_s3[lane*(CIR_W-MAG_LOW_W)+:CIR_W-MAG_LOW_W] <=
+            fpd_max_s2[lane*CIR_W+MAG_LOW_W+:CIR_W-MAG_LOW_W];
+        fpd_min_top_s3[lane*(CIR_W-MAG_LOW_W)+:CIR_W-MAG_LOW_W] <= {
+          1'b0, fpd_min_s2[lane*CIR_W+MAG_LOW_W+1+:CIR_W-MAG_LOW_W-1]
+        };
+      end
+
+      always @(posedge clk) begin
+        fpd_mag_s4[lane*MAG_W+:MAG_W] <= {
+          {1'b0, fpd_max_top_s3[lane*(CIR_W-MAG_LOW_W)+:CIR_W-MAG_LOW_W]} +
+              {1'b0, fpd_min_top_s3[lane*(CIR_W-MAG_LOW_W)+:CIR_W-MAG_LOW_W]} +
+              {{(CIR_W - MAG_LOW_W) {1'b0}}, fpd_sum_low_s3[lane*(MAG_LOW_W+1)+MAG_LOW_W]},
+          fpd_sum_low_s3[lane*(MAG_LOW_W+1)+:MAG_LOW_W]
+        };
       end
     end
   endgenerate

@@ -1,9 +1,11 @@
 // APB4 register file of the host interface.
-// We decode each access phase combinationally: reads return the register
-// value in the access cycle, and writes, pulses and errors take effect at the
-// edge that completes it. A write of RNG_HI or PREDICT_REQ loads the command
-// register from its setup phase on, and the access waits until the ranging
-// unit takes the command, so the two handshakes complete in one cycle.
+// We register the address, direction, data and strobes of every cycle, so the
+// access phase decodes from flops what the setup phase presented. Reads return
+// the register value in the access cycle, and writes, pulses and errors take
+// effect at the edge that completes it. A write of RNG_HI or PREDICT_REQ loads
+// the command register from its setup phase on, and the access waits until
+// the ranging unit takes the command, so the two handshakes complete in one
+// cycle.
 
 module sfu_host_apb #(
     parameter FFT_N = 1024,
@@ -232,7 +234,17 @@ module sfu_host_apb #(
 
   // access phase
   reg host_apb_live;
-  wire [WORD_ADDR_W-1:0] host_apb_word;
+  reg [WORD_ADDR_W-1:0] host_apb_word;
+  reg host_apb_write;
+  reg [APB_DATA_W-1:0] host_apb_wdata;
+  reg [APB_STRB_W-1:0] host_apb_strobe;
+  wire [WORD_ADDR_W-1:0] host_apb_setup_word;
+  wire host_apb_setup_code_hit;
+  reg host_apb_setup_mapped;
+  reg host_apb_setup_read_only;
+  wire host_apb_setup_command;
+  wire [RNG_HI_W-1:0] host_cmd_hi_merged;
+  wire [RNG_HI_W-1:0] host_cmd_mask_live;
   wire host_apb_access;
   wire host_apb_error;
   wire host_apb_commit;
@@ -243,42 +255,42 @@ module sfu_host_apb #(
   // decode
   reg host_apb_mapped;
   reg host_apb_read_only;
-  wire host_apb_code_hit;
+  reg host_apb_code_hit;
   wire [CODE_INDEX_W-1:0] host_apb_code_index;
   wire host_apb_command_hit;
-  wire host_apb_hit_ctrl;
-  wire host_apb_hit_soft_reset;
-  wire host_apb_hit_irq_status;
-  wire host_apb_hit_irq_enable;
-  wire host_apb_hit_fe_cfg;
-  wire host_apb_hit_acq_cfg0;
-  wire host_apb_hit_acq_cfg1;
-  wire host_apb_hit_acq_cfg2;
-  wire host_apb_hit_fpd_cfg;
-  wire host_apb_hit_ant_delay;
-  wire host_apb_hit_tx_cfg;
-  wire host_apb_hit_rx_tag;
-  wire host_apb_hit_code_commit;
-  wire host_apb_hit_time_load_lo;
-  wire host_apb_hit_time_load_hi;
-  wire host_apb_hit_time_load;
-  wire host_apb_hit_time_snap_lo;
-  wire host_apb_hit_tx_time_lo;
-  wire host_apb_hit_tx_time_hi;
-  wire host_apb_hit_tx_req;
-  wire host_apb_hit_trk_alpha;
-  wire host_apb_hit_trk_beta;
-  wire host_apb_hit_trk_dt_limit;
-  wire host_apb_hit_pres_time_lo;
-  wire host_apb_hit_pres_time_hi;
-  wire host_apb_hit_predict_req;
-  wire host_apb_hit_rng_cmd;
-  wire host_apb_hit_rng_rx1;
-  wire host_apb_hit_rng_tx2;
-  wire host_apb_hit_rng_rx3;
-  wire host_apb_hit_rng_hi;
-  wire host_apb_hit_fifo_status;
-  wire host_apb_hit_fifo_data3;
+  reg host_apb_hit_ctrl;
+  reg host_apb_hit_soft_reset;
+  reg host_apb_hit_irq_status;
+  reg host_apb_hit_irq_enable;
+  reg host_apb_hit_fe_cfg;
+  reg host_apb_hit_acq_cfg0;
+  reg host_apb_hit_acq_cfg1;
+  reg host_apb_hit_acq_cfg2;
+  reg host_apb_hit_fpd_cfg;
+  reg host_apb_hit_ant_delay;
+  reg host_apb_hit_tx_cfg;
+  reg host_apb_hit_rx_tag;
+  reg host_apb_hit_code_commit;
+  reg host_apb_hit_time_load_lo;
+  reg host_apb_hit_time_load_hi;
+  reg host_apb_hit_time_load;
+  reg host_apb_hit_time_snap_lo;
+  reg host_apb_hit_tx_time_lo;
+  reg host_apb_hit_tx_time_hi;
+  reg host_apb_hit_tx_req;
+  reg host_apb_hit_trk_alpha;
+  reg host_apb_hit_trk_beta;
+  reg host_apb_hit_trk_dt_limit;
+  reg host_apb_hit_pres_time_lo;
+  reg host_apb_hit_pres_time_hi;
+  reg host_apb_hit_predict_req;
+  reg host_apb_hit_rng_cmd;
+  reg host_apb_hit_rng_rx1;
+  reg host_apb_hit_rng_tx2;
+  reg host_apb_hit_rng_rx3;
+  reg host_apb_hit_rng_hi;
+  reg host_apb_hit_fifo_status;
+  reg host_apb_hit_fifo_data3;
 
   // stored fields without an output of their own
   reg [1:0] host_reg_ctrl;
@@ -375,73 +387,187 @@ module sfu_host_apb #(
     end
   end
 
-  // access phase
-  assign host_apb_word = paddr[APB_ADDR_W-1:2];
-  assign host_apb_access = psel & penable;
-  assign host_apb_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign host_apb_setup_word = paddr[APB_ADDR_W-1:2];
+  assign host_apb_setup_code_hit = (host_apb_setup_word[WORD_ADDR_W-1:CODE_INDEX_W] == CODE_PAGE);
+
+  // Transfer registers
+  // The bus holds paddr, pwrite, pwdata and pstrb from the setup phase to
+  // the end of the access phase, so the copy taken at every edge is the
+  // transfer's own in each of its access cycles. Only psel and penable are
+  // used live there, which keeps the address decode off the input paths.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_apb_word   <= {WORD_ADDR_W{1'b0}};
+      host_apb_write  <= 1'b0;
+      host_apb_wdata  <= {APB_DATA_W{1'b0}};
+      host_apb_strobe <= {APB_STRB_W{1'b0}};
+    end else begin
+      host_apb_word   <= host_apb_setup_word;
+      host_apb_write  <= pwrite;
+      host_apb_wdata  <= pwdata;
+      host_apb_strobe <= pstrb;
+    end
+  end
 
   // address decode
-  assign host_apb_hit_ctrl = (host_apb_word == REG_CTRL[APB_ADDR_W-1:2]);
-  assign host_apb_hit_soft_reset = (host_apb_word == REG_SOFT_RESET[APB_ADDR_W-1:2]);
-  assign host_apb_hit_irq_status = (host_apb_word == REG_IRQ_STATUS[APB_ADDR_W-1:2]);
-  assign host_apb_hit_irq_enable = (host_apb_word == REG_IRQ_ENABLE[APB_ADDR_W-1:2]);
-  assign host_apb_hit_fe_cfg = (host_apb_word == REG_FE_CFG[APB_ADDR_W-1:2]);
-  assign host_apb_hit_acq_cfg0 = (host_apb_word == REG_ACQ_CFG0[APB_ADDR_W-1:2]);
-  assign host_apb_hit_acq_cfg1 = (host_apb_word == REG_ACQ_CFG1[APB_ADDR_W-1:2]);
-  assign host_apb_hit_acq_cfg2 = (host_apb_word == REG_ACQ_CFG2[APB_ADDR_W-1:2]);
-  assign host_apb_hit_fpd_cfg = (host_apb_word == REG_FPD_CFG[APB_ADDR_W-1:2]);
-  assign host_apb_hit_ant_delay = (host_apb_word == REG_ANT_DELAY[APB_ADDR_W-1:2]);
-  assign host_apb_hit_tx_cfg = (host_apb_word == REG_TX_CFG[APB_ADDR_W-1:2]);
-  assign host_apb_hit_rx_tag = (host_apb_word == REG_RX_TAG[APB_ADDR_W-1:2]);
-  assign host_apb_hit_code_commit = (host_apb_word == REG_CODE_COMMIT[APB_ADDR_W-1:2]);
-  assign host_apb_hit_time_load_lo = (host_apb_word == REG_TIME_LOAD_LO[APB_ADDR_W-1:2]);
-  assign host_apb_hit_time_load_hi = (host_apb_word == REG_TIME_LOAD_HI[APB_ADDR_W-1:2]);
-  assign host_apb_hit_time_load = (host_apb_word == REG_TIME_LOAD[APB_ADDR_W-1:2]);
-  assign host_apb_hit_time_snap_lo = (host_apb_word == REG_TIME_SNAP_LO[APB_ADDR_W-1:2]);
-  assign host_apb_hit_tx_time_lo = (host_apb_word == REG_TX_TIME_LO[APB_ADDR_W-1:2]);
-  assign host_apb_hit_tx_time_hi = (host_apb_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);
-  assign host_apb_hit_tx_req = (host_apb_word == REG_TX_REQ[APB_ADDR_W-1:2]);
-  assign host_apb_hit_trk_alpha = (host_apb_word == REG_TRK_ALPHA[APB_ADDR_W-1:2]);
-  assign host_apb_hit_trk_beta = (host_apb_word == REG_TRK_BETA[APB_ADDR_W-1:2]);
-  assign host_apb_hit_trk_dt_limit = (host_apb_word == REG_TRK_DT_LIMIT[APB_ADDR_W-1:2]);
-  assign host_apb_hit_pres_time_lo = (host_apb_word == REG_PRES_TIME_LO[APB_ADDR_W-1:2]);
-  assign host_apb_hit_pres_time_hi = (host_apb_word == REG_PRES_TIME_HI[APB_ADDR_W-1:2]);
-  assign host_apb_hit_predict_req = (host_apb_word == REG_PREDICT_REQ[APB_ADDR_W-1:2]);
-  assign host_apb_hit_rng_cmd = (host_apb_word == REG_RNG_CMD[APB_ADDR_W-1:2]);
-  assign host_apb_hit_rng_rx1 = (host_apb_word == REG_RNG_RX1[APB_ADDR_W-1:2]);
-  assign host_apb_hit_rng_tx2 = (host_apb_word == REG_RNG_TX2[APB_ADDR_W-1:2]);
-  assign host_apb_hit_rng_rx3 = (host_apb_word == REG_RNG_RX3[APB_ADDR_W-1:2]);
-  assign host_apb_hit_rng_hi = (host_apb_word == REG_RNG_HI[APB_ADDR_W-1:2]);
-  assign host_apb_hit_fifo_status = (host_apb_word == REG_FIFO_STATUS[APB_ADDR_W-1:2]);
-  assign host_apb_hit_fifo_data3 = (host_apb_word == REG_FIFO_DATA3[APB_ADDR_W-1:2]);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_apb_mapped <= 1'b0;
+      host_apb_read_only <= 1'b0;
+      host_apb_code_hit <= 1'b0;
+      host_apb_hit_ctrl <= 1'b0;
+      host_apb_hit_soft_reset <= 1'b0;
+      host_apb_hit_irq_status <= 1'b0;
+      host_apb_hit_irq_enable <= 1'b0;
+      host_apb_hit_fe_cfg <= 1'b0;
+      host_apb_hit_acq_cfg0 <= 1'b0;
+      host_apb_hit_acq_cfg1 <= 1'b0;
+      host_apb_hit_acq_cfg2 <= 1'b0;
+      host_apb_hit_fpd_cfg <= 1'b0;
+      host_apb_hit_ant_delay <= 1'b0;
+      host_apb_hit_tx_cfg <= 1'b0;
+      host_apb_hit_rx_tag <= 1'b0;
+      host_apb_hit_code_commit <= 1'b0;
+      host_apb_hit_time_load_lo <= 1'b0;
+      host_apb_hit_time_load_hi <= 1'b0;
+      host_apb_hit_time_load <= 1'b0;
+      host_apb_hit_time_snap_lo <= 1'b0;
+      host_apb_hit_tx_time_lo <= 1'b0;
+      host_apb_hit_tx_time_hi <= 1'b0;
+      host_apb_hit_tx_req <= 1'b0;
+      host_apb_hit_trk_alpha <= 1'b0;
+      host_apb_hit_trk_beta <= 1'b0;
+      host_apb_hit_trk_dt_limit <= 1'b0;
+      host_apb_hit_pres_time_lo <= 1'b0;
+      host_apb_hit_pres_time_hi <= 1'b0;
+      host_apb_hit_predict_req <= 1'b0;
+      host_apb_hit_rng_cmd <= 1'b0;
+      host_apb_hit_rng_rx1 <= 1'b0;
+      host_apb_hit_rng_tx2 <= 1'b0;
+      host_apb_hit_rng_rx3 <= 1'b0;
+      host_apb_hit_rng_hi <= 1'b0;
+      host_apb_hit_fifo_status <= 1'b0;
+      host_apb_hit_fifo_data3 <= 1'b0;
+    end else begin
+      host_apb_mapped <= host_apb_setup_mapped;
+      host_apb_read_only <= host_apb_setup_read_only;
+      host_apb_code_hit <= host_apb_setup_code_hit;
+      host_apb_hit_ctrl <= (host_apb_setup_word == REG_CTRL[APB_ADDR_W-1:2]);
+      host_apb_hit_soft_reset <= (host_apb_setup_word == REG_SOFT_RESET[APB_ADDR_W-1:2]);
+      host_apb_hit_irq_status <= (host_apb_setup_word == REG_IRQ_STATUS[APB_ADDR_W-1:2]);
+      host_apb_hit_irq_enable <= (host_apb_setup_word == REG_IRQ_ENABLE[APB_ADDR_W-1:2]);
+      host_apb_hit_fe_cfg <= (host_apb_setup_word == REG_FE_CFG[APB_ADDR_W-1:2]);
+      host_apb_hit_acq_cfg0 <= (host_apb_setup_word == REG_ACQ_CFG0[APB_ADDR_W-1:2]);
+      host_apb_hit_acq_cfg1 <= (host_apb_setup_word == REG_ACQ_CFG1[APB_ADDR_W-1:2]);
+      host_apb_hit_acq_cfg2 <= (host_apb_setup_word == REG_ACQ_CFG2[APB_ADDR_W-1:2]);
+      host_apb_hit_fpd_cfg <= (host_apb_setup_word == REG_FPD_CFG[APB_ADDR_W-1:2]);
+      host_apb_hit_ant_delay <= (host_apb_setup_word == REG_ANT_DELAY[APB_ADDR_W-1:2]);
+      host_apb_hit_tx_cfg <= (host_apb_setup_word == REG_TX_CFG[APB_ADDR_W-1:2]);
+      host_apb_hit_rx_tag <= (host_apb_setup_word == REG_RX_TAG[APB_ADDR_W-1:2]);
+      host_apb_hit_code_commit <= (host_apb_setup_word == REG_CODE_COMMIT[APB_ADDR_W-1:2]);
+      host_apb_hit_time_load_lo <= (host_apb_setup_word == REG_TIME_LOAD_LO[APB_ADDR_W-1:2]);
+      host_apb_hit_time_load_hi <= (host_apb_setup_word == REG_TIME_LOAD_HI[APB_ADDR_W-1:2]);
+      host_apb_hit_time_load <= (host_apb_setup_word == REG_TIME_LOAD[APB_ADDR_W-1:2]);
+      host_apb_hit_time_snap_lo <= (host_apb_setup_word == REG_TIME_SNAP_LO[APB_ADDR_W-1:2]);
+      host_apb_hit_tx_time_lo <= (host_apb_setup_word == REG_TX_TIME_LO[APB_ADDR_W-1:2]);
+      host_apb_hit_tx_time_hi <= (host_apb_setup_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);
+      host_apb_hit_tx_req <= (host_apb_setup_word == REG_TX_REQ[APB_ADDR_W-1:2]);
+      host_apb_hit_trk_alpha <= (host_apb_setup_word == REG_TRK_ALPHA[APB_ADDR_W-1:2]);
+      host_apb_hit_trk_beta <= (host_apb_setup_word == REG_TRK_BETA[APB_ADDR_W-1:2]);
+      host_apb_hit_trk_dt_limit <= (host_apb_setup_word == REG_TRK_DT_LIMIT[APB_ADDR_W-1:2]);
+      host_apb_hit_pres_time_lo <= (host_apb_setup_word == REG_PRES_TIME_LO[APB_ADDR_W-1:2]);
+      host_apb_hit_pres_time_hi <= (host_apb_setup_word == REG_PRES_TIME_HI[APB_ADDR_W-1:2]);
+      host_apb_hit_predict_req <= (host_apb_setup_word == REG_PREDICT_REQ[APB_ADDR_W-1:2]);
+      host_apb_hit_rng_cmd <= (host_apb_setup_word == REG_RNG_CMD[APB_ADDR_W-1:2]);
+      host_apb_hit_rng_rx1 <= (host_apb_setup_word == REG_RNG_RX1[APB_ADDR_W-1:2]);
+      host_apb_hit_rng_tx2 <= (host_apb_setup_word == REG_RNG_TX2[APB_ADDR_W-1:2]);
+      host_apb_hit_rng_rx3 <= (host_apb_setup_word == REG_RNG_RX3[APB_ADDR_W-1:2]);
+      host_apb_hit_rng_hi <= (host_apb_setup_word == REG_RNG_HI[APB_ADDR_W-1:2]);
+      host_apb_hit_fifo_status <= (host_apb_setup_word == REG_FIFO_STATUS[APB_ADDR_W-1:2]);
+      host_apb_hit_fifo_data3 <= (host_apb_setup_word == REG_FIFO_DATA3[APB_ADDR_W-1:2]);
+    end
+  end
+
+  // access phase
+  assign host_apb_access = psel & penable;
+  assign host_apb_mask = {
+    {8{host_apb_strobe[3]}},
+    {8{host_apb_strobe[2]}},
+    {8{host_apb_strobe[1]}},
+    {8{host_apb_strobe[0]}}
+  };
+
   assign host_apb_command_hit = host_apb_hit_rng_hi | host_apb_hit_predict_req;
 
   // code window, only the first N/64 words are mapped
   assign host_apb_code_index = host_apb_word[CODE_INDEX_W-1:0];
-  assign host_apb_code_hit = (host_apb_word[WORD_ADDR_W-1:CODE_INDEX_W] == CODE_PAGE);
 
-  // read mux, mapped and read-only flags
+  // mapped and read-only flags of the presented address
+  always @(*) begin
+    host_apb_setup_mapped = 1'b1;
+    host_apb_setup_read_only = 1'b0;
+    case ({
+      host_apb_setup_word, 2'b00
+    })
+      REG_ID,
+      REG_CONFIG_INFO,
+      REG_STATUS,
+      REG_TIME_SNAP_LO,
+      REG_TIME_SNAP_HI,
+      REG_FIFO_DATA0,
+      REG_FIFO_DATA1,
+      REG_FIFO_DATA2,
+      REG_FIFO_DATA3,
+      REG_RX_PEAK,
+      REG_RX_CFO:
+      host_apb_setup_read_only = 1'b1;
+      REG_CTRL,
+      REG_SOFT_RESET,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_FE_CFG,
+      REG_ACQ_CFG0,
+      REG_ACQ_CFG1,
+      REG_ACQ_CFG2,
+      REG_FPD_CFG,
+      REG_ANT_DELAY,
+      REG_TX_CFG,
+      REG_RX_TAG,
+      REG_CODE_COMMIT,
+      REG_TIME_LOAD_LO,
+      REG_TIME_LOAD_HI,
+      REG_TIME_LOAD,
+      REG_TX_TIME_LO,
+      REG_TX_TIME_HI,
+      REG_TX_REQ,
+      REG_TRK_ALPHA,
+      REG_TRK_BETA,
+      REG_TRK_DT_LIMIT,
+      REG_PRES_TIME_LO,
+      REG_PRES_TIME_HI,
+      REG_PREDICT_REQ,
+      REG_RNG_CMD,
+      REG_RNG_RX1,
+      REG_RNG_TX2,
+      REG_RNG_RX3,
+      REG_RNG_HI,
+      REG_FIFO_STATUS:
+      host_apb_setup_mapped = 1'b1;
+      default: host_apb_setup_mapped = host_apb_setup_code_hit;
+    endcase
+  end
+
+  // read mux
   always @(*) begin
     prdata = 32'd0;
-    host_apb_mapped = 1'b1;
-    host_apb_read_only = 1'b0;
     case ({
       host_apb_word, 2'b00
     })
-      REG_ID: begin
-        prdata = SFU_ID_VALUE;
-        host_apb_read_only = 1'b1;
-      end
-      REG_CONFIG_INFO: begin
-        prdata = host_val_config_info;
-        host_apb_read_only = 1'b1;
-      end
+      REG_ID: prdata = SFU_ID_VALUE;
+      REG_CONFIG_INFO: prdata = host_val_config_info;
       REG_CTRL: prdata = host_val_ctrl;
       REG_SOFT_RESET: prdata = 32'd0;
-      REG_STATUS: begin
-        prdata = host_val_status;
-        host_apb_read_only = 1'b1;
-      end
+      REG_STATUS: prdata = host_val_status;
       REG_IRQ_STATUS: prdata = host_val_irq_status;
       REG_IRQ_ENABLE: prdata = host_val_irq_enable;
       REG_FE_CFG: prdata = host_val_fe_cfg;
@@ -456,14 +582,8 @@ module sfu_host_apb #(
       REG_TIME_LOAD_LO: prdata = host_val_time_load_lo;
       REG_TIME_LOAD_HI: prdata = host_val_time_load_hi;
       REG_TIME_LOAD: prdata = 32'd0;
-      REG_TIME_SNAP_LO: begin
-        prdata = sys_time[31:0];
-        host_apb_read_only = 1'b1;
-      end
-      REG_TIME_SNAP_HI: begin
-        prdata = host_val_time_snap_hi;
-        host_apb_read_only = 1'b1;
-      end
+      REG_TIME_SNAP_LO: prdata = sys_time[31:0];
+      REG_TIME_SNAP_HI: prdata = host_val_time_snap_hi;
       REG_TX_TIME_LO: prdata = host_reg_tx_time_lo;
       REG_TX_TIME_HI: prdata = host_val_tx_time_hi;
       REG_TX_REQ: prdata = 32'd0;
@@ -479,35 +599,15 @@ module sfu_host_apb #(
       REG_RNG_RX3: prdata = host_reg_rng_rx3;
       REG_RNG_HI: prdata = host_val_rng_hi;
       REG_FIFO_STATUS: prdata = host_val_fifo_status;
-      REG_FIFO_DATA0: begin
-        prdata = host_fifo_head[31:0];
-        host_apb_read_only = 1'b1;
-      end
-      REG_FIFO_DATA1: begin
-        prdata = host_fifo_head[63:32];
-        host_apb_read_only = 1'b1;
-      end
-      REG_FIFO_DATA2: begin
-        prdata = host_fifo_head[95:64];
-        host_apb_read_only = 1'b1;
-      end
-      REG_FIFO_DATA3: begin
-        prdata = host_fifo_head[127:96];
-        host_apb_read_only = 1'b1;
-      end
-      REG_RX_PEAK: begin
-        prdata = host_val_rx_peak;
-        host_apb_read_only = 1'b1;
-      end
-      REG_RX_CFO: begin
-        prdata = host_val_rx_cfo;
-        host_apb_read_only = 1'b1;
-      end
+      REG_FIFO_DATA0: prdata = host_fifo_head[31:0];
+      REG_FIFO_DATA1: prdata = host_fifo_head[63:32];
+      REG_FIFO_DATA2: prdata = host_fifo_head[95:64];
+      REG_FIFO_DATA3: prdata = host_fifo_head[127:96];
+      REG_RX_PEAK: prdata = host_val_rx_peak;
+      REG_RX_CFO: prdata = host_val_rx_cfo;
       default: begin
         if (host_apb_code_hit) begin
           prdata = host_val_code;
-        end else begin
-          host_apb_mapped = 1'b0;
         end
       end
     endcase
@@ -516,14 +616,14 @@ module sfu_host_apb #(
   // response
   assign host_code_guard = cfg_rx_enable | acq_busy | fft_busy | fpd_busy | host_rdo_active |
       fft_spectrum_busy | tsu_tx_pending | tsu_tx_active;
-  assign host_apb_error = ~host_apb_mapped | (pwrite & host_apb_read_only) |
-      (pwrite & host_code_guard & (host_apb_code_hit | host_apb_hit_code_commit));
+  assign host_apb_error = ~host_apb_mapped | (host_apb_write & host_apb_read_only) |
+      (host_apb_write & host_code_guard & (host_apb_code_hit | host_apb_hit_code_commit));
   assign host_cmd_taken = host_cmd_valid & rng_cmd_ready;
-  assign pready = (pwrite & host_apb_command_hit) ? host_cmd_taken : host_apb_live;
+  assign pready = (host_apb_write & host_apb_command_hit) ? host_cmd_taken : host_apb_live;
   assign pslverr = host_apb_access & pready & host_apb_error;
   assign host_apb_commit = host_apb_access & pready & ~host_apb_error;
-  assign host_apb_commit_write = host_apb_commit & pwrite;
-  assign host_apb_commit_read = host_apb_commit & ~pwrite;
+  assign host_apb_commit_write = host_apb_commit & host_apb_write;
+  assign host_apb_commit_read = host_apb_commit & ~host_apb_write;
 
   // register images
   assign host_val_config_info = {INFO_FIFO_DEPTH, INFO_ACC_WIDTH, INFO_CTRL_COUNT, INFO_LOG2N};
@@ -575,30 +675,30 @@ module sfu_host_apb #(
   // Every register merges the strobed bytes with its own image, which is
   // what the read mux returns at its address. Taking the read mux would put
   // the whole address decode in front of the registers.
-  assign host_merged_ctrl = (host_val_ctrl & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_irq_enable = (host_val_irq_enable & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_fe_cfg = (host_val_fe_cfg & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_acq_cfg0 = (host_val_acq_cfg0 & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_acq_cfg1 = (host_val_acq_cfg1 & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_acq_cfg2 = (host_val_acq_cfg2 & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_fpd_cfg = (host_val_fpd_cfg & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_ant_delay = (host_val_ant_delay & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_tx_cfg = (host_val_tx_cfg & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_rx_tag = (host_val_rx_tag & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_time_load_lo = (host_val_time_load_lo & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_time_load_hi = (host_val_time_load_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_tx_time_lo = (host_reg_tx_time_lo & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_tx_time_hi = (host_val_tx_time_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_trk_alpha = (host_val_trk_alpha & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_trk_beta = (host_val_trk_beta & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_trk_dt_limit = (cfg_trk_dt_limit & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_pres_time_lo = (host_reg_pres_time_lo & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_pres_time_hi = (host_val_pres_time_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_rng_cmd = (host_val_rng_cmd & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_rng_rx1 = (host_reg_rng_rx1 & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_rng_tx2 = (host_reg_rng_tx2 & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_rng_rx3 = (host_reg_rng_rx3 & ~host_apb_mask) | (pwdata & host_apb_mask);
-  assign host_merged_rng_hi = (host_val_rng_hi & ~host_apb_mask) | (pwdata & host_apb_mask);
+  assign host_merged_ctrl = (host_val_ctrl & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_irq_enable = (host_val_irq_enable & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_fe_cfg = (host_val_fe_cfg & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_acq_cfg0 = (host_val_acq_cfg0 & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_acq_cfg1 = (host_val_acq_cfg1 & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_acq_cfg2 = (host_val_acq_cfg2 & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_fpd_cfg = (host_val_fpd_cfg & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_ant_delay = (host_val_ant_delay & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_tx_cfg = (host_val_tx_cfg & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_rx_tag = (host_val_rx_tag & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_time_load_lo = (host_val_time_load_lo & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_time_load_hi = (host_val_time_load_hi & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_tx_time_lo = (host_reg_tx_time_lo & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_tx_time_hi = (host_val_tx_time_hi & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_trk_alpha = (host_val_trk_alpha & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_trk_beta = (host_val_trk_beta & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_trk_dt_limit = (cfg_trk_dt_limit & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_pres_time_lo = (host_reg_pres_time_lo & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_pres_time_hi = (host_val_pres_time_hi & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_rng_cmd = (host_val_rng_cmd & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_rng_rx1 = (host_reg_rng_rx1 & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_rng_tx2 = (host_reg_rng_tx2 & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_rng_rx3 = (host_reg_rng_rx3 & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
+  assign host_merged_rng_hi = (host_val_rng_hi & ~host_apb_mask) | (host_apb_wdata & host_apb_mask);
 
   // read/write configuration
   always @(posedge clk or negedge rst_n) begin
@@ -738,7 +838,7 @@ module sfu_host_apb #(
   generate
     for (word = 0; word < CODE_WORDS; word = word + 1) begin : g_code
       wire [31:0] host_code_merged = (host_code[word*32+:32] & ~host_apb_mask) |
-          (pwdata & host_apb_mask);
+          (host_apb_wdata & host_apb_mask);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -766,19 +866,19 @@ module sfu_host_apb #(
       host_tx_tag <= 8'd0;
       host_reg_time_snap_hi <= {TIME_HI_W{1'b0}};
     end else begin
-      host_rx_reset <= host_apb_commit_write & host_apb_hit_soft_reset & pwdata[SRST_RX_BIT];
-      host_tx_abort <= host_apb_commit_write & host_apb_hit_soft_reset & pwdata[SRST_TX_ABORT_BIT];
+      host_rx_reset <= host_apb_commit_write & host_apb_hit_soft_reset & host_apb_wdata[SRST_RX_BIT];
+      host_tx_abort <= host_apb_commit_write & host_apb_hit_soft_reset & host_apb_wdata[SRST_TX_ABORT_BIT];
       host_fifo_flush <= host_apb_commit_write & host_apb_hit_soft_reset &
-          pwdata[SRST_FIFO_FLUSH_BIT];
+          host_apb_wdata[SRST_FIFO_FLUSH_BIT];
       host_trk_clear <= {CTRL_COUNT{host_apb_commit_write & host_apb_hit_soft_reset}} &
-          pwdata[SRST_TRK_CLEAR_LSB+:CTRL_COUNT];
+          host_apb_wdata[SRST_TRK_CLEAR_LSB+:CTRL_COUNT];
       host_code_commit <= host_apb_commit_write & host_apb_hit_code_commit;
       host_tb_load <= host_apb_commit_write & host_apb_hit_time_load;
       host_rx_tag_load <= host_apb_commit_write & host_apb_hit_rx_tag;
       host_tx_req <= host_apb_commit_write & host_apb_hit_tx_req;
       if (host_apb_commit_write && host_apb_hit_tx_req) begin
-        host_tx_symbols <= pwdata[TX_REQ_SYMBOLS_LSB+:TX_REQ_SYMBOLS_W];
-        host_tx_tag <= pwdata[TX_REQ_TAG_LSB+:TX_REQ_TAG_W];
+        host_tx_symbols <= host_apb_wdata[TX_REQ_SYMBOLS_LSB+:TX_REQ_SYMBOLS_W];
+        host_tx_tag <= host_apb_wdata[TX_REQ_TAG_LSB+:TX_REQ_TAG_W];
       end
       if (host_apb_commit_read && host_apb_hit_time_snap_lo) begin
         host_reg_time_snap_hi <= sys_time[TIME_W-1:32];
@@ -786,9 +886,15 @@ module sfu_host_apb #(
     end
   end
 
-  // Commands load from the setup phase on. A command write whose setup phase
-  // fell in reset loads in its first access cycle instead.
-  assign host_cmd_load = psel & pwrite & host_apb_command_hit & ~host_cmd_valid;
+  // Commands load from the setup phase on, with their own decode of the bus.
+  // A command write whose setup phase fell in reset loads in its first
+  // access cycle instead.
+  assign host_apb_setup_command = (host_apb_setup_word == REG_RNG_HI[APB_ADDR_W-1:2]) |
+      (host_apb_setup_word == REG_PREDICT_REQ[APB_ADDR_W-1:2]);
+  assign host_cmd_load = psel & pwrite & host_apb_setup_command & ~host_cmd_valid;
+  assign host_cmd_mask_live = {{8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign host_cmd_hi_merged = (host_val_rng_hi[RNG_HI_W-1:0] & ~host_cmd_mask_live) |
+      (pwdata[RNG_HI_W-1:0] & host_cmd_mask_live);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -805,15 +911,16 @@ module sfu_host_apb #(
       host_cmd_tp <= {TIME_W{1'b0}};
     end else if (host_cmd_load) begin
       host_cmd_valid <= 1'b1;
-      host_cmd_type <= host_apb_hit_predict_req ? CMD_PREDICT : CMD_RANGE;
+      host_cmd_type <= (host_apb_setup_word == REG_PREDICT_REQ[APB_ADDR_W-1:2]) ? CMD_PREDICT :
+          CMD_RANGE;
       host_cmd_ctrl <= host_reg_rng_ctrl;
       host_cmd_mask <= pwdata[PREDICT_REQ_MASK_LSB+:CTRL_COUNT];
       host_cmd_poll_tag <= host_val_rng_cmd[RNG_CMD_POLL_TAG_LSB+:RNG_CMD_POLL_TAG_W];
       host_cmd_reply_tag <= host_val_rng_cmd[RNG_CMD_REPLY_TAG_LSB+:RNG_CMD_REPLY_TAG_W];
       host_cmd_final_tag <= host_val_rng_cmd[RNG_CMD_FINAL_TAG_LSB+:RNG_CMD_FINAL_TAG_W];
-      host_cmd_rx1 <= {host_merged_rng_hi[RNG_HI_RX1_LSB+:RNG_HI_RX1_W], host_reg_rng_rx1};
-      host_cmd_tx2 <= {host_merged_rng_hi[RNG_HI_TX2_LSB+:RNG_HI_TX2_W], host_reg_rng_tx2};
-      host_cmd_rx3 <= {host_merged_rng_hi[RNG_HI_RX3_LSB+:RNG_HI_RX3_W], host_reg_rng_rx3};
+      host_cmd_rx1 <= {host_cmd_hi_merged[RNG_HI_RX1_LSB+:RNG_HI_RX1_W], host_reg_rng_rx1};
+      host_cmd_tx2 <= {host_cmd_hi_merged[RNG_HI_TX2_LSB+:RNG_HI_TX2_W], host_reg_rng_tx2};
+      host_cmd_rx3 <= {host_cmd_hi_merged[RNG_HI_RX3_LSB+:RNG_HI_RX3_W], host_reg_rng_rx3};
       host_cmd_tp <= host_reg_tp;
     end else if (host_cmd_taken) begin
       host_cmd_valid <= 1'b0;
@@ -831,7 +938,7 @@ module sfu_host_apb #(
     host_fifo_accept_rx
   };
   assign host_irq_clear = {IRQ_W{host_apb_commit_write & host_apb_hit_irq_status}} &
-      pwdata[IRQ_W-1:0] & host_apb_mask[IRQ_W-1:0];
+      host_apb_wdata[IRQ_W-1:0] & host_apb_mask[IRQ_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -847,8 +954,8 @@ module sfu_host_apb #(
 
   // FIFO window
   // a FIFO_DATA3 read never waits or fails, so the pop skips the error decode
-  assign host_fifo_pop = host_apb_access & ~pwrite & host_apb_live & host_apb_hit_fifo_data3;
+  assign host_fifo_pop = host_apb_access & ~host_apb_write & host_apb_live & host_apb_hit_fifo_data3;
   assign host_fifo_overflow_clear = host_apb_commit_write & host_apb_hit_fifo_status &
-      pwdata[FIFO_STATUS_OVERFLOW_BIT] & pstrb[FIFO_STATUS_OVERFLOW_BIT/8];
+      host_apb_wdata[FIFO_STATUS_OVERFLOW_BIT] & host_apb_strobe[FIFO_STATUS_OVERFLOW_BIT/8];
 
 endmodule

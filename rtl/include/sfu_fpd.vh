@@ -2,6 +2,7 @@
 
 // magnitude max + min/2 of two 24-bit components
 localparam MAG_W = CIR_W + 1;
+localparam MAG_LOW_W = 12;
 localparam LANES = BANKS;
 localparam LANE_W = 4;
 localparam GROUPS = FFT_N / LANES;
@@ -12,15 +13,23 @@ localparam NOISE_SHIFT = LOG2N - 2;
 localparam NOISE_SUM_W = MAG_W + NOISE_SHIFT;
 localparam NOISE_LO_W = 16;
 localparam NOISE_HI_W = NOISE_SUM_W - NOISE_LO_W;
-localparam GROUP_SUM_W = MAG_W + LANE_W;
+localparam NOISE_CARRY_W = LANE_W + 1;
+localparam SUM_LOW_W = NOISE_LO_W + LANE_W;
+localparam SUM_HIGH_W = MAG_W - NOISE_LO_W + LANE_W;
 
 // threshold, factor in Q4.4 and fraction in Q0.8
 localparam THRESH_W = MAG_W + 4;
 localparam FACTOR_HALF_W = FACTOR_W / 2;
 localparam FACTOR_SLICES = 4;
 localparam FACTOR_SLICE_W = FACTOR_W / FACTOR_SLICES;
-localparam SLICE_PRODUCT_W = MAG_W + FACTOR_SLICE_W;
-localparam PART_PRODUCT_W = MAG_W + FACTOR_HALF_W;
+localparam LEVEL_LOW_W = 13;
+localparam LEVEL_HIGH_W = MAG_W - LEVEL_LOW_W;
+localparam LEVEL_SLICE_LOW_W = LEVEL_LOW_W + FACTOR_SLICE_W;
+localparam LEVEL_SLICE_HIGH_W = LEVEL_HIGH_W + FACTOR_SLICE_W;
+localparam LEVEL_NIBBLE_LOW_W = LEVEL_LOW_W + FACTOR_HALF_W;
+localparam LEVEL_NIBBLE_HIGH_W = LEVEL_HIGH_W + FACTOR_HALF_W;
+localparam LEVEL_BYTE_LOW_W = LEVEL_LOW_W + FACTOR_W;
+localparam LEVEL_BYTE_HIGH_W = LEVEL_HIGH_W + FACTOR_W;
 
 // peak magnitude on the port keeps the top PEAK_W bits
 localparam PEAK_SHIFT = MAG_W - PEAK_W;
@@ -29,11 +38,11 @@ localparam PEAK_SHIFT = MAG_W - PEAK_W;
 localparam SEARCH_BACK_DEFAULT = FFT_N / 8;
 
 // pipeline depths in cycles
-localparam MAG_LAT = 3;
+localparam MAG_LAT = 4;
 localparam META_LAT = CIR_RD_LAT + MAG_LAT;
 localparam TREE_LAT = LANE_W;
 localparam STATS_DRAIN = META_LAT + TREE_LAT + 3;
-localparam THRESH_CYCLES = 4;
+localparam THRESH_CYCLES = 5;
 localparam SEARCH_DRAIN = META_LAT + 2;
 localparam DRAIN_W = 5;
 localparam READS_W = GROUP_W + 2;

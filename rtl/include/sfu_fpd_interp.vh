@@ -25,6 +25,7 @@ localparam INTERP_FINE_W = 16;
 localparam INTERP_SQUARE_W = 2 * INTERP_FINE_W;
 localparam INTERP_POWER_W = 31;
 localparam INTERP_MAG_SHIFT = 7;
+localparam INTERP_POWER_LOW_W = 16;
 localparam INTERP_MAG_W = INTERP_POWER_W - INTERP_MAG_SHIFT;
 
 // fine grid, point j at e-1 + j/8
@@ -41,10 +42,13 @@ localparam INTERP_DEN_W = INTERP_MAG_W + 2;
 localparam INTERP_REM_W = INTERP_DEN_W + 3;
 localparam INTERP_QUOT_W = 3;
 localparam INTERP_FRAC_W = INTERP_QUOT_W + 1;
+localparam INTERP_SIDE_LOW_W = 12;
+localparam INTERP_DEN_LOW_W = 13;
+localparam INTERP_DIV_LOW_W = 15;
 
 // pipeline, table and multiplier lanes then the shared squarer
-localparam INTERP_MUL_LAT = 3;
+localparam INTERP_MUL_LAT = 7;
 localparam INTERP_LANE_LAT = 1 + INTERP_MUL_LAT + 1;
 localparam INTERP_SQUARE_LAT = INTERP_MUL_LAT + 2;
-localparam INTERP_LATENCY = 4 + 2 * INTERP_POINTS + INTERP_LANE_LAT + 1 + INTERP_SQUARE_LAT + 3 +
+localparam INTERP_LATENCY = 4 + 2 * INTERP_POINTS + INTERP_LANE_LAT + 1 + INTERP_SQUARE_LAT + 1 + 5 +
     2 * INTERP_QUOT_W + 1;

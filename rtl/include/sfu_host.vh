@@ -4,6 +4,9 @@
 localparam APB_STRB_W = APB_DATA_W / 8;
 localparam APB_PROT_W = 3;
 
+// stored register fields
+localparam RNG_HI_W = RNG_HI_RX1_W + RNG_HI_TX2_W + RNG_HI_RX3_W;
+
 // register reset values
 localparam FE_DC_SHIFT_RESET = 4'd10;
 localparam FE_GAIN_RESET = 8'h40;

@@ -1,6 +1,7 @@
 // Mean slip per symbol in time units, rounded half away from zero.
 // We divide the magnitude of slip_sum * 64 by the accumulated count one
-// quotient bit per cycle, round on the remainder and put the sign back.
+// quotient bit per cycle, round on the remainder and put the sign back a
+// cycle later.
 
 module sfu_tsu_div #(
     parameter FFT_N = 1024
@@ -45,6 +46,8 @@ module sfu_tsu_div #(
   reg [SLIP_SCALED_W-1:0] tsu_div_shift;
   reg [SLIP_SCALED_W-1:0] tsu_div_quotient;
   reg [REM_W-1:0] tsu_div_rem;
+  reg tsu_div_signing;
+  reg [SLIP_SCALED_W-1:0] tsu_div_magnitude;
 
   wire [SLIP_SUM_W-1:0] tsu_div_slip_abs;
   wire [REM_W-1:0] tsu_div_trial;
@@ -77,8 +80,20 @@ module sfu_tsu_div #(
       tsu_div_rem <= {REM_W{1'b0}};
       tsu_div_done <= 1'b0;
       tsu_div_mean <= {(SLIP_SCALED_W + 1) {1'b0}};
+      tsu_div_signing <= 1'b0;
+      tsu_div_magnitude <= {SLIP_SCALED_W{1'b0}};
     end else begin
       tsu_div_done <= 1'b0;
+      tsu_div_signing <= 1'b0;
+
+      // The sign goes back a cycle after the rounding, because both in one
+      // cycle came within about 200 ps of the clock in synthesis.
+      if (tsu_div_signing) begin
+        tsu_div_done <= 1'b1;
+        tsu_div_mean <= tsu_div_negative ? (~{1'b0, tsu_div_magnitude} + 1'b1) :
+            {1'b0, tsu_div_magnitude};
+      end
+
 
       if (tsu_div_start) begin
         tsu_div_busy <= 1'b1;
@@ -96,16 +111,14 @@ module sfu_tsu_div #(
           tsu_div_quotient <= {tsu_div_quotient[SLIP_SCALED_W-2:0], tsu_div_fits};
           tsu_div_rem <= tsu_div_fits ? tsu_div_diff : tsu_div_trial;
         end else begin
-          // round and sign
+          // round
           tsu_div_busy <= 1'b0;
-          tsu_div_done <= 1'b1;
+          tsu_div_signing <= 1'b1;
           // a zero count never comes with a good frame, and gives a zero mean
           if (tsu_div_divisor == {SYM_COUNT_W{1'b0}}) begin
-            tsu_div_mean <= {(SLIP_SCALED_W + 1) {1'b0}};
-          end else if (tsu_div_negative) begin
-            tsu_div_mean <= ~{1'b0, tsu_div_rounded} + 1'b1;
+            tsu_div_magnitude <= {SLIP_SCALED_W{1'b0}};
           end else begin
-            tsu_div_mean <= {1'b0, tsu_div_rounded};
+            tsu_div_magnitude <= tsu_div_rounded;
           end
         end
       end
