@@ -88,7 +88,7 @@ matches no coverage point is reported so that it can be removed.
        elaboration and never in simulation.
    * - ``sfu_fe_sine_rom``, default of ``case (addr)``
      - The derotator only asks for addresses 0 to 256 of the quarter wave.
-   * - ``sfu_fpd_interp_coef``, default of ``case (interp_coef_point)``
+   * - ``sfu_fpd_interp_coef``, default of ``case (fpd_interp_coef_point)``
      - All 32 values of the 5-bit phase have their own row.
    * - ``sfu_fft``, default of ``case (fft_state)``
      - The 2-bit state has four named states.

@@ -33,36 +33,36 @@ Ports
      - in
      - 1
      - Asynchronous reset, active low.
-   * - ``interp_start``
+   * - ``fpd_interp_start``
      - in
      - 1
      - One-cycle request. Samples and edge are taken in this cycle.
-   * - ``interp_edge_index``
+   * - ``fpd_interp_edge_index``
      - in
      - LOG2N
      - Index of the edge sample e, 0 to N − 1.
-   * - ``interp_samples``
+   * - ``fpd_interp_samples``
      - in
      - 6 × 48
      - x[e − 1 + k] in bits [48k + 47 : 48k], each {imag[23:0], real[23:0]},
        two's complement. x[e − 1] is in the low 48 bits.
-   * - ``interp_busy``
+   * - ``fpd_interp_busy``
      - out
      - 1
      - High from the cycle after the start up to and including the done
        cycle.
-   * - ``interp_done``
+   * - ``fpd_interp_done``
      - out
      - 1
      - One-cycle pulse with the result.
-   * - ``interp_first_path``
+   * - ``fpd_interp_first_path``
      - out
      - LOG2N + 6
      - First-path position in 1/64 sample, modulo 64N. Held until the
        next done.
 
-The parameter ``FFT_N`` sets N. A start must not come while ``interp_busy``
-is high, and it may come in the cycle after done. ``interp_done`` is
+The parameter ``FFT_N`` sets N. A start must not come while ``fpd_interp_busy``
+is high, and it may come in the cycle after done. ``fpd_interp_done`` is
 asserted exactly 100 cycles after the start cycle, whatever the data. A
 reset drops a request in flight, and no done follows it.
 
@@ -246,7 +246,7 @@ second, and one squarer takes the real part and then the imaginary part.
    * - 89 to 99
      - Parabola in four stages, divider set-up, three quotient bits of two cycles each, position
    * - 100
-     - ``interp_done``
+     - ``fpd_interp_done``
 
 The sweep runs point 8 first and then points 0 to 31 without it, so the
 search holds m[8] before it meets any candidate. It replays the held m[8]

@@ -58,21 +58,21 @@ Mutants
      - ``acq_n256``
 
    * - m02
-     - ``rtl/host/sfu_host_readout.v:211``
+     - ``rtl/host/sfu_host_readout.v:249``
      - ``assign host_rdo_send_header = host_rdo_source_ready & host_rdo_valid & host_rdo_header;``
      - ``assign host_rdo_send_header = host_rdo_source_ready | host_rdo_valid & host_rdo_header;``
      - control
      - ``host_unit``
 
    * - m03
-     - ``rtl/host/sfu_host_readout.v:204``
+     - ``rtl/host/sfu_host_readout.v:242``
      - ``~host_rdo_request;``
      - ``host_rdo_request;``
      - control
      - ``host_unit``
 
    * - m04
-     - ``rtl/tsu/sfu_tsu.v:709``
+     - ``rtl/tsu/sfu_tsu.v:737``
      - ``end else if (!tsu_rx_finish_s2 && !tsu_rx_abort) begin``
      - ``end else if (!tsu_rx_finish_s2 || !tsu_rx_abort) begin``
      - control
@@ -86,30 +86,30 @@ Mutants
      - ``rngtrk_unit_8``
 
    * - m06
-     - ``rtl/host/sfu_host_apb.v:630``
+     - ``rtl/host/sfu_host_apb.v:875``
      - ``host_code_commit <= host_apb_commit_write & host_apb_hit_code_commit;``
      - ``host_code_commit <= host_apb_commit_write | host_apb_hit_code_commit;``
      - control
      - ``host_unit``
 
    * - m07
-     - ``rtl/host/sfu_host_readout.v:151``
+     - ``rtl/host/sfu_host_readout.v:187``
      - ``assign host_readout_busy = host_rdo_active_needs_memory | host_rdo_next_needs_memory |``
      - ``assign host_readout_busy = host_rdo_active_needs_memory & host_rdo_next_needs_memory |``
      - control
      - ``host_unit``
 
    * - m08
-     - ``rtl/tsu/sfu_tsu.v:498``
+     - ``rtl/tsu/sfu_tsu.v:510``
      - ``end else if (!tsu_tx_event) begin``
      - ``end else if (tsu_tx_event) begin``
      - control
      - ``tsu_unit_256``
 
    * - m09
-     - ``rtl/host/sfu_host_apb.v:283``
-     - ``assign host_apb_hit_tx_time_hi = (host_apb_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
-     - ``assign host_apb_hit_tx_time_hi = (host_apb_word != REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
+     - ``rtl/host/sfu_host_apb.v:473``
+     - ``host_apb_hit_tx_time_hi <= (host_apb_setup_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
+     - ``host_apb_hit_tx_time_hi <= (host_apb_setup_word != REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
      - control
      - ``host_unit``
 
@@ -121,14 +121,14 @@ Mutants
      - ``rngtrk_unit_8``
 
    * - m11
-     - ``rtl/tsu/sfu_tsu.v:496``
+     - ``rtl/tsu/sfu_tsu.v:508``
      - ``tsu_tx_hold_valid <= 1'b1;``
      - ``tsu_tx_hold_valid <= 1'b0;``
      - control
      - ``tsu_unit_256``
 
    * - m12
-     - ``rtl/host/sfu_host_fifo.v:212``
+     - ``rtl/host/sfu_host_fifo.v:238``
      - ``assign host_fifo_level = {{(8 - LEVEL_W) {1'b0}}, host_fifo_count};``
      - ``assign host_fifo_level = {{(8 - LEVEL_W) {1'b1}}, host_fifo_count};``
      - control
@@ -142,7 +142,7 @@ Mutants
      - ``acq_grid_n256``
 
    * - m14
-     - ``rtl/host/sfu_host_readout.v:175``
+     - ``rtl/host/sfu_host_readout.v:211``
      - ``assign host_rdo_truncated = host_rdo_cut_active | host_rdo_cut_next |``
      - ``assign host_rdo_truncated = host_rdo_cut_active & host_rdo_cut_next |``
      - control
@@ -156,23 +156,23 @@ Mutants
      - ``acq_n256``
 
    * - m16
-     - ``rtl/tsu/sfu_tsu.v:289``
+     - ``rtl/tsu/sfu_tsu.v:291``
      - ``{1'b0, tsu_now_cycle[CYCLE_LO_W-1:0]};``
      - ``{1'b1, tsu_now_cycle[CYCLE_LO_W-1:0]};``
      - data
      - ``tsu_unit_256``
 
    * - m17
-     - ``rtl/fpd/sfu_fpd_interp_core.v:518``
-     - ``interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b1;``
-     - ``interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b0;``
+     - ``rtl/fpd/sfu_fpd_interp_core.v:644``
+     - ``fpd_interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b1;``
+     - ``fpd_interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b0;``
      - data
      - ``fpd_interp_unit``
 
    * - m18
-     - ``rtl/fpd/sfu_fpd_interp_core.v:438``
-     - ``interp_searched <= 1'b0;``
-     - ``interp_searched <= 1'b1;``
+     - ``rtl/fpd/sfu_fpd_interp_core.v:487``
+     - ``fpd_interp_searched <= 1'b0;``
+     - ``fpd_interp_searched <= 1'b1;``
      - data
      - ``fpd_interp_unit``
 
@@ -184,23 +184,23 @@ Mutants
      - ``acq_n512``
 
    * - m20
-     - ``rtl/tsu/sfu_tsu.v:560``
+     - ``rtl/tsu/sfu_tsu.v:573``
      - ``assign tsu_rx_drift2_next = {{(DRIFT2_W - SYM_COUNT_W - 1) {1'b0}}, acq_marker_symbol, 1'b0} -``
      - ``assign tsu_rx_drift2_next = {{(DRIFT2_W - SYM_COUNT_W - 1) {1'b1}}, acq_marker_symbol, 1'b0} -``
      - data
      - ``tsu_unit_256``
 
    * - m21
-     - ``rtl/tsu/sfu_tsu.v:631``
+     - ``rtl/tsu/sfu_tsu.v:646``
      - ``tsu_rx_path_seen <= 1'b1;``
      - ``tsu_rx_path_seen <= 1'b0;``
      - data
      - ``tsu_unit_256``
 
    * - m22
-     - ``rtl/fpd/sfu_fpd_interp_core.v:404``
-     - ``interp_edge_wait <= 1'b0;``
-     - ``interp_edge_wait <= 1'b1;``
+     - ``rtl/fpd/sfu_fpd_interp_core.v:455``
+     - ``fpd_interp_edge_wait <= 1'b0;``
+     - ``fpd_interp_edge_wait <= 1'b1;``
      - data
      - proved equivalent
 
@@ -233,14 +233,14 @@ Mutants
      - ``acq_n256``
 
    * - m27
-     - ``rtl/host/sfu_host_readout.v:340``
+     - ``rtl/host/sfu_host_readout.v:391``
      - ``m_axis_tlast <= 1'b0;``
      - ``m_axis_tlast <= 1'b1;``
      - data
      - proved equivalent
 
    * - m28
-     - ``rtl/tsu/sfu_tsu_div.v:63``
+     - ``rtl/tsu/sfu_tsu_div.v:66``
      - ``assign tsu_div_fits = (tsu_div_trial >= {1'b0, tsu_div_divisor});``
      - ``assign tsu_div_fits = (tsu_div_trial > {1'b0, tsu_div_divisor});``
      - data
@@ -301,9 +301,9 @@ reset held in the first cycle, and the flag makes the property inductive. A
 deliberately false variant of the m22 and m25 properties fails, so the
 proofs are not vacuous.
 
-* m22: ``interp_edge_wait`` is read only together with ``interp_mag_valid``.
-  Every ``interp_mag_valid`` comes down the reset valid pipeline from an
-  ``interp_valid_s3``, which sets the register.
+* m22: ``fpd_interp_edge_wait`` is read only together with ``fpd_interp_mag_valid``.
+  Every ``fpd_interp_mag_valid`` comes down the reset valid pipeline from an
+  ``fpd_interp_valid_s3``, which sets the register.
 * m25: ``marker_seen`` is read only in the estimate and accumulate states
   (``ctrl_track``, the timeout and lost-lock terms and the marker branch).
   The only way into the estimate state is the detection branch of the

@@ -65,8 +65,8 @@ def emit(table):
         "",
         "module sfu_fpd_interp_coef (",
         "    clk,",
-        "    interp_coef_point,",
-        "    interp_coef_row",
+        "    fpd_interp_coef_point,",
+        "    fpd_interp_coef_row",
         ");",
         "",
         "  /* verilator lint_off UNUSEDPARAM */",
@@ -74,18 +74,18 @@ def emit(table):
         "  /* verilator lint_on UNUSEDPARAM */",
         "",
         "  input wire clk;",
-        "  input wire [INTERP_POINT_W-1:0] interp_coef_point;",
-        "  output reg [INTERP_TAPS*INTERP_COEF_W-1:0] interp_coef_row;",
+        "  input wire [INTERP_POINT_W-1:0] fpd_interp_coef_point;",
+        "  output reg [INTERP_TAPS*INTERP_COEF_W-1:0] fpd_interp_coef_row;",
         "",
         "  // Q2.14 taps, tap 0 weighs sample e-1 and sits in the low bits",
         "  always @(posedge clk) begin",
-        "    case (interp_coef_point)",
+        "    case (fpd_interp_coef_point)",
     ]
     for point, row in enumerate(table):
         taps = ", ".join(literal(int(v)) for v in reversed(row))
-        lines.append("      5'd%d: interp_coef_row <= {%s};" % (point, taps))
+        lines.append("      5'd%d: fpd_interp_coef_row <= {%s};" % (point, taps))
     lines += [
-        "      default: interp_coef_row <= {(INTERP_TAPS * INTERP_COEF_W) {1'b0}};",
+        "      default: fpd_interp_coef_row <= {(INTERP_TAPS * INTERP_COEF_W) {1'b0}};",
         "    endcase",
         "  end",
         "",

@@ -667,12 +667,12 @@ module sfu_fpd #(
   ) u_interp (
       .clk(clk),
       .rst_n(rst_n),
-      .interp_start(fpd_interp_start),
-      .interp_edge_index(fpd_edge_at),
-      .interp_samples(fpd_interp_samples),
-      .interp_busy(fpd_interp_busy),
-      .interp_done(fpd_interp_done),
-      .interp_first_path(fpd_interp_position)
+      .fpd_interp_start(fpd_interp_start),
+      .fpd_interp_edge_index(fpd_edge_at),
+      .fpd_interp_samples(fpd_interp_samples),
+      .fpd_interp_busy(fpd_interp_busy),
+      .fpd_interp_done(fpd_interp_done),
+      .fpd_interp_first_path(fpd_interp_position)
   );
 
 endmodule

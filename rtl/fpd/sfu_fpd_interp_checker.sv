@@ -6,17 +6,17 @@ module sfu_fpd_interp_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic interp_start,
-    input logic [$clog2(FFT_N)-1:0] interp_edge_index,
-    input logic interp_busy,
-    input logic interp_done,
-    input logic [$clog2(FFT_N)+5:0] interp_first_path,
-    input logic interp_mag_valid,
-    input logic interp_replay,
-    input logic interp_found,
-    input logic [MAG_W-1:0] interp_edge_mag,
-    input logic [MAG_W-1:0] interp_pick_mid,
-    input logic [MAG_W-1:0] interp_best_mag
+    input logic fpd_interp_start,
+    input logic [$clog2(FFT_N)-1:0] fpd_interp_edge_index,
+    input logic fpd_interp_busy,
+    input logic fpd_interp_done,
+    input logic [$clog2(FFT_N)+5:0] fpd_interp_first_path,
+    input logic fpd_interp_mag_valid,
+    input logic fpd_interp_replay,
+    input logic fpd_interp_found,
+    input logic [MAG_W-1:0] fpd_interp_edge_mag,
+    input logic [MAG_W-1:0] fpd_interp_pick_mid,
+    input logic [MAG_W-1:0] fpd_interp_best_mag
 );
 
   localparam int ACC_WIDTH = 20;
@@ -40,59 +40,59 @@ module sfu_fpd_interp_checker #(
       pending <= 1'b0;
       base_units <= '0;
     end else begin
-      if (interp_start) begin
+      if (fpd_interp_start) begin
         pending <= 1'b1;
-        base_units <= {interp_edge_index - 1'b1, {TIME_FRAC_W{1'b0}}};
-      end else if (interp_done) begin
+        base_units <= {fpd_interp_edge_index - 1'b1, {TIME_FRAC_W{1'b0}}};
+      end else if (fpd_interp_done) begin
         pending <= 1'b0;
       end
     end
   end
 
-  assign offset_units = interp_first_path - base_units;
+  assign offset_units = fpd_interp_first_path - base_units;
 
   // handshake
   a_start_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_start |-> !interp_busy);
+  assert property (@(posedge clk) disable iff (!rst_n) fpd_interp_start |-> !fpd_interp_busy);
   a_busy_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_busy == pending);
+  assert property (@(posedge clk) disable iff (!rst_n) fpd_interp_busy == pending);
   a_done_after_start :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_done |-> pending);
+  assert property (@(posedge clk) disable iff (!rst_n) fpd_interp_done |-> pending);
   a_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_done |=> !interp_done);
+  assert property (@(posedge clk) disable iff (!rst_n) fpd_interp_done |=> !fpd_interp_done);
   a_done_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-    interp_start |-> ##INTERP_LATENCY interp_done);
+    fpd_interp_start |-> ##INTERP_LATENCY fpd_interp_done);
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({interp_busy, interp_done}));
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({fpd_interp_busy, fpd_interp_done}));
 
   // result inside the searched span
   a_result_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-    interp_done |-> (offset_units >= POS_W'(LOW_OFFSET)) && (offset_units <= POS_W'(HIGH_OFFSET)));
+    fpd_interp_done |-> (offset_units >= POS_W'(LOW_OFFSET)) && (offset_units <= POS_W'(HIGH_OFFSET)));
   a_result_known :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_done |-> !$isunknown(
-      interp_first_path
+  assert property (@(posedge clk) disable iff (!rst_n) fpd_interp_done |-> !$isunknown(
+      fpd_interp_first_path
   ));
 
   // The replayed edge point needs the free cycle between two points.
   a_replay_free :
-  assert property (@(posedge clk) disable iff (!rst_n) interp_replay |-> !interp_mag_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) fpd_interp_replay |-> !fpd_interp_mag_valid);
 
   // taken maximum never below the edge
   a_pick_above_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-    interp_done && interp_found |-> interp_pick_mid >= interp_edge_mag);
+    fpd_interp_done && fpd_interp_found |-> fpd_interp_pick_mid >= fpd_interp_edge_mag);
   a_best_above_edge :
   assert property (@(posedge clk) disable iff (!rst_n)
-    interp_done |-> interp_best_mag >= interp_edge_mag);
+    fpd_interp_done |-> fpd_interp_best_mag >= fpd_interp_edge_mag);
 
   c_done :
-  cover property (@(posedge clk) interp_done);
+  cover property (@(posedge clk) fpd_interp_done);
   c_no_peak :
-  cover property (@(posedge clk) interp_done && !interp_found);
+  cover property (@(posedge clk) fpd_interp_done && !fpd_interp_found);
   c_back_to_back :
-  cover property (@(posedge clk) interp_done ##1 interp_start);
+  cover property (@(posedge clk) fpd_interp_done ##1 fpd_interp_start);
 
 endmodule
 
@@ -102,15 +102,15 @@ bind sfu_fpd_interp_core sfu_fpd_interp_checker #(
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),
-    .interp_start(interp_start),
-    .interp_edge_index(interp_edge_index),
-    .interp_busy(interp_busy),
-    .interp_done(interp_done),
-    .interp_first_path(interp_first_path),
-    .interp_mag_valid(interp_mag_valid),
-    .interp_replay(interp_replay),
-    .interp_found(interp_found),
-    .interp_edge_mag(interp_edge_mag),
-    .interp_pick_mid(interp_pick_mid),
-    .interp_best_mag(interp_best_mag)
+    .fpd_interp_start(fpd_interp_start),
+    .fpd_interp_edge_index(fpd_interp_edge_index),
+    .fpd_interp_busy(fpd_interp_busy),
+    .fpd_interp_done(fpd_interp_done),
+    .fpd_interp_first_path(fpd_interp_first_path),
+    .fpd_interp_mag_valid(fpd_interp_mag_valid),
+    .fpd_interp_replay(fpd_interp_replay),
+    .fpd_interp_found(fpd_interp_found),
+    .fpd_interp_edge_mag(fpd_interp_edge_mag),
+    .fpd_interp_pick_mid(fpd_interp_pick_mid),
+    .fpd_interp_best_mag(fpd_interp_best_mag)
 );

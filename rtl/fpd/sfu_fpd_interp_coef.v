@@ -2,8 +2,8 @@
 
 module sfu_fpd_interp_coef (
     clk,
-    interp_coef_point,
-    interp_coef_row
+    fpd_interp_coef_point,
+    fpd_interp_coef_row
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -11,45 +11,45 @@ module sfu_fpd_interp_coef (
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;
-  input wire [INTERP_POINT_W-1:0] interp_coef_point;
-  output reg [INTERP_TAPS*INTERP_COEF_W-1:0] interp_coef_row;
+  input wire [INTERP_POINT_W-1:0] fpd_interp_coef_point;
+  output reg [INTERP_TAPS*INTERP_COEF_W-1:0] fpd_interp_coef_row;
 
   // Q2.14 taps, tap 0 weighs sample e-1 and sits in the low bits
   always @(posedge clk) begin
-    case (interp_coef_point)
-      5'd0: interp_coef_row <= {16'h0000, 16'hffff, 16'h0002, 16'hfffb, 16'h000c, 16'h3ff4};
-      5'd1: interp_coef_row <= {16'h001c, 16'hffb5, 16'h00b7, 16'hfe37, 16'h05ab, 16'h45ea};
-      5'd2: interp_coef_row <= {16'h0059, 16'hff16, 16'h0238, 16'hfa7e, 16'h10e8, 16'h45e3};
-      5'd3: interp_coef_row <= {16'h0094, 16'hfe7a, 16'h03b6, 16'hf6c0, 16'h1de8, 16'h4042};
-      5'd4: interp_coef_row <= {16'h00b3, 16'hfe29, 16'h047d, 16'hf4b5, 16'h2886, 16'h37ec};
-      5'd5: interp_coef_row <= {16'h00c0, 16'hfe07, 16'h04d0, 16'hf3e9, 16'h30f7, 16'h2d0c};
-      5'd6: interp_coef_row <= {16'h00aa, 16'hfe41, 16'h0441, 16'hf556, 16'h3693, 16'h22f3};
-      5'd7: interp_coef_row <= {16'h006c, 16'hfee4, 16'h02b2, 16'hf935, 16'h3b6f, 16'h1594};
-      5'd8: interp_coef_row <= {16'h0000, 16'h0001, 16'hfffe, 16'h0005, 16'h3ffd, 16'h0007};
-      5'd9: interp_coef_row <= {16'hff48, 16'h01e3, 16'hfb67, 16'h0bc0, 16'h4155, 16'he80d};
-      5'd10: interp_coef_row <= {16'hfe7c, 16'h03fd, 16'hf63c, 16'h1a11, 16'h3d99, 16'hdafb};
-      5'd11: interp_coef_row <= {16'hfe06, 16'h0535, 16'hf320, 16'h2552, 16'h37ce, 16'hd7ee};
-      5'd12: interp_coef_row <= {16'hfdeb, 16'h0580, 16'hf245, 16'h2cca, 16'h31f1, 16'hd786};
-      5'd13: interp_coef_row <= {16'hfdfd, 16'h0551, 16'hf2ae, 16'h3274, 16'h2b0a, 16'hd8e9};
-      5'd14: interp_coef_row <= {16'hfe2c, 16'h04d3, 16'hf401, 16'h37b9, 16'h211e, 16'hdede};
-      5'd15: interp_coef_row <= {16'hfea9, 16'h0386, 16'hf75d, 16'h3ce2, 16'h120c, 16'heca4};
-      5'd16: interp_coef_row <= {16'h0001, 16'hfffe, 16'h0004, 16'h3ffe, 16'h0004, 16'hfffb};
-      5'd17: interp_coef_row <= {16'h0241, 16'hfa11, 16'h0ec4, 16'h3e86, 16'hf338, 16'h0e4d};
-      5'd18: interp_coef_row <= {16'h0433, 16'hf4df, 16'h1d46, 16'h39da, 16'hee57, 16'h137a};
-      5'd19: interp_coef_row <= {16'h0523, 16'hf242, 16'h276f, 16'h34a4, 16'hece6, 16'h14ce};
-      5'd20: interp_coef_row <= {16'h0553, 16'hf1a3, 16'h2e31, 16'h2f4f, 16'hec6c, 16'h1551};
-      5'd21: interp_coef_row <= {16'h052b, 16'hf20a, 16'h3383, 16'h28ad, 16'hed28, 16'h14b0};
-      5'd22: interp_coef_row <= {16'h04cf, 16'hf32a, 16'h38ac, 16'h1eb7, 16'hf073, 16'h113f};
-      5'd23: interp_coef_row <= {16'h0397, 16'hf694, 16'h3d8d, 16'h1024, 16'hf753, 16'h09b3};
-      5'd24: interp_coef_row <= {16'hffff, 16'h0003, 16'h3ffe, 16'h0003, 16'hfffe, 16'h0002};
-      5'd25: interp_coef_row <= {16'hfa4a, 16'h0f55, 16'h3df2, 16'hf5a4, 16'h05b9, 16'hf995};
-      5'd26: interp_coef_row <= {16'hf585, 16'h1dc2, 16'h3932, 16'hf1e2, 16'h07ac, 16'hf76d};
-      5'd27: interp_coef_row <= {16'hf32c, 16'h27b8, 16'h3417, 16'hf0b7, 16'h0834, 16'hf6db};
-      5'd28: interp_coef_row <= {16'hf29f, 16'h2e59, 16'h2ed9, 16'hf04e, 16'h086c, 16'hf69d};
-      5'd29: interp_coef_row <= {16'hf2fe, 16'h3397, 16'h2846, 16'hf0e7, 16'h082b, 16'hf6e3};
-      5'd30: interp_coef_row <= {16'hf406, 16'h38ae, 16'h1e61, 16'hf391, 16'h06cb, 16'hf869};
-      5'd31: interp_coef_row <= {16'hf72d, 16'h3d81, 16'h0ff3, 16'hf914, 16'h03d0, 16'hfbbc};
-      default: interp_coef_row <= {(INTERP_TAPS * INTERP_COEF_W) {1'b0}};
+    case (fpd_interp_coef_point)
+      5'd0: fpd_interp_coef_row <= {16'h0000, 16'hffff, 16'h0002, 16'hfffb, 16'h000c, 16'h3ff4};
+      5'd1: fpd_interp_coef_row <= {16'h001c, 16'hffb5, 16'h00b7, 16'hfe37, 16'h05ab, 16'h45ea};
+      5'd2: fpd_interp_coef_row <= {16'h0059, 16'hff16, 16'h0238, 16'hfa7e, 16'h10e8, 16'h45e3};
+      5'd3: fpd_interp_coef_row <= {16'h0094, 16'hfe7a, 16'h03b6, 16'hf6c0, 16'h1de8, 16'h4042};
+      5'd4: fpd_interp_coef_row <= {16'h00b3, 16'hfe29, 16'h047d, 16'hf4b5, 16'h2886, 16'h37ec};
+      5'd5: fpd_interp_coef_row <= {16'h00c0, 16'hfe07, 16'h04d0, 16'hf3e9, 16'h30f7, 16'h2d0c};
+      5'd6: fpd_interp_coef_row <= {16'h00aa, 16'hfe41, 16'h0441, 16'hf556, 16'h3693, 16'h22f3};
+      5'd7: fpd_interp_coef_row <= {16'h006c, 16'hfee4, 16'h02b2, 16'hf935, 16'h3b6f, 16'h1594};
+      5'd8: fpd_interp_coef_row <= {16'h0000, 16'h0001, 16'hfffe, 16'h0005, 16'h3ffd, 16'h0007};
+      5'd9: fpd_interp_coef_row <= {16'hff48, 16'h01e3, 16'hfb67, 16'h0bc0, 16'h4155, 16'he80d};
+      5'd10: fpd_interp_coef_row <= {16'hfe7c, 16'h03fd, 16'hf63c, 16'h1a11, 16'h3d99, 16'hdafb};
+      5'd11: fpd_interp_coef_row <= {16'hfe06, 16'h0535, 16'hf320, 16'h2552, 16'h37ce, 16'hd7ee};
+      5'd12: fpd_interp_coef_row <= {16'hfdeb, 16'h0580, 16'hf245, 16'h2cca, 16'h31f1, 16'hd786};
+      5'd13: fpd_interp_coef_row <= {16'hfdfd, 16'h0551, 16'hf2ae, 16'h3274, 16'h2b0a, 16'hd8e9};
+      5'd14: fpd_interp_coef_row <= {16'hfe2c, 16'h04d3, 16'hf401, 16'h37b9, 16'h211e, 16'hdede};
+      5'd15: fpd_interp_coef_row <= {16'hfea9, 16'h0386, 16'hf75d, 16'h3ce2, 16'h120c, 16'heca4};
+      5'd16: fpd_interp_coef_row <= {16'h0001, 16'hfffe, 16'h0004, 16'h3ffe, 16'h0004, 16'hfffb};
+      5'd17: fpd_interp_coef_row <= {16'h0241, 16'hfa11, 16'h0ec4, 16'h3e86, 16'hf338, 16'h0e4d};
+      5'd18: fpd_interp_coef_row <= {16'h0433, 16'hf4df, 16'h1d46, 16'h39da, 16'hee57, 16'h137a};
+      5'd19: fpd_interp_coef_row <= {16'h0523, 16'hf242, 16'h276f, 16'h34a4, 16'hece6, 16'h14ce};
+      5'd20: fpd_interp_coef_row <= {16'h0553, 16'hf1a3, 16'h2e31, 16'h2f4f, 16'hec6c, 16'h1551};
+      5'd21: fpd_interp_coef_row <= {16'h052b, 16'hf20a, 16'h3383, 16'h28ad, 16'hed28, 16'h14b0};
+      5'd22: fpd_interp_coef_row <= {16'h04cf, 16'hf32a, 16'h38ac, 16'h1eb7, 16'hf073, 16'h113f};
+      5'd23: fpd_interp_coef_row <= {16'h0397, 16'hf694, 16'h3d8d, 16'h1024, 16'hf753, 16'h09b3};
+      5'd24: fpd_interp_coef_row <= {16'hffff, 16'h0003, 16'h3ffe, 16'h0003, 16'hfffe, 16'h0002};
+      5'd25: fpd_interp_coef_row <= {16'hfa4a, 16'h0f55, 16'h3df2, 16'hf5a4, 16'h05b9, 16'hf995};
+      5'd26: fpd_interp_coef_row <= {16'hf585, 16'h1dc2, 16'h3932, 16'hf1e2, 16'h07ac, 16'hf76d};
+      5'd27: fpd_interp_coef_row <= {16'hf32c, 16'h27b8, 16'h3417, 16'hf0b7, 16'h0834, 16'hf6db};
+      5'd28: fpd_interp_coef_row <= {16'hf29f, 16'h2e59, 16'h2ed9, 16'hf04e, 16'h086c, 16'hf69d};
+      5'd29: fpd_interp_coef_row <= {16'hf2fe, 16'h3397, 16'h2846, 16'hf0e7, 16'h082b, 16'hf6e3};
+      5'd30: fpd_interp_coef_row <= {16'hf406, 16'h38ae, 16'h1e61, 16'hf391, 16'h06cb, 16'hf869};
+      5'd31: fpd_interp_coef_row <= {16'hf72d, 16'h3d81, 16'h0ff3, 16'hf914, 16'h03d0, 16'hfbbc};
+      default: fpd_interp_coef_row <= {(INTERP_TAPS * INTERP_COEF_W) {1'b0}};
     endcase
   end
 

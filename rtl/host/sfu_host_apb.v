@@ -225,10 +225,10 @@ module sfu_host_apb #(
   localparam integer CTRL_COUNT_VALUE = CTRL_COUNT;
   localparam integer ACC_WIDTH_VALUE = ACC_WIDTH;
   localparam integer FIFO_DEPTH_VALUE = FIFO_DEPTH;
-  localparam [7:0] INFO_LOG2N = LOG2N_VALUE[7:0];
-  localparam [7:0] INFO_CTRL_COUNT = CTRL_COUNT_VALUE[7:0];
-  localparam [7:0] INFO_ACC_WIDTH = ACC_WIDTH_VALUE[7:0];
-  localparam [7:0] INFO_FIFO_DEPTH = FIFO_DEPTH_VALUE[7:0];
+  localparam [INFO_FIELD_W-1:0] INFO_LOG2N = LOG2N_VALUE[INFO_FIELD_W-1:0];
+  localparam [INFO_FIELD_W-1:0] INFO_CTRL_COUNT = CTRL_COUNT_VALUE[INFO_FIELD_W-1:0];
+  localparam [INFO_FIELD_W-1:0] INFO_ACC_WIDTH = ACC_WIDTH_VALUE[INFO_FIELD_W-1:0];
+  localparam [INFO_FIELD_W-1:0] INFO_FIFO_DEPTH = FIFO_DEPTH_VALUE[INFO_FIELD_W-1:0];
   localparam [APB_ADDR_W-1:0] CODE_PAGE_VALUE = REG_CODE_BASE >> (CODE_INDEX_W + 2);
   localparam [WORD_ADDR_W-CODE_INDEX_W-1:0] CODE_PAGE = CODE_PAGE_VALUE[WORD_ADDR_W-CODE_INDEX_W-1:0];
 
@@ -293,81 +293,81 @@ module sfu_host_apb #(
   reg host_apb_hit_fifo_data3;
 
   // stored fields without an output of their own
-  reg [1:0] host_reg_ctrl;
+  reg [CTRL_W-1:0] host_reg_ctrl;
   reg [IRQ_W-1:0] host_reg_irq_status;
   reg [IRQ_W-1:0] host_reg_irq_enable;
-  reg [7:0] host_reg_rx_tag;
+  reg [RX_TAG_TAG_W-1:0] host_reg_rx_tag;
   reg [TIME_LOAD_LO_W-1:0] host_reg_time_load_lo;
   reg [TIME_HI_W-1:0] host_reg_time_load_hi;
   reg [TIME_HI_W-1:0] host_reg_time_snap_hi;
-  reg [31:0] host_reg_tx_time_lo;
+  reg [APB_DATA_W-1:0] host_reg_tx_time_lo;
   reg [TIME_HI_W-1:0] host_reg_tx_time_hi;
-  reg [31:0] host_reg_pres_time_lo;
+  reg [APB_DATA_W-1:0] host_reg_pres_time_lo;
   reg [TIME_HI_W-1:0] host_reg_pres_time_hi;
   reg [TIME_W-1:0] host_reg_tp;
   reg [RNG_CMD_CTRL_W-1:0] host_reg_rng_ctrl;
   reg [3*TAG_W-1:0] host_reg_rng_tags;
-  reg [31:0] host_reg_rng_rx1;
-  reg [31:0] host_reg_rng_tx2;
-  reg [31:0] host_reg_rng_rx3;
-  reg [23:0] host_reg_rng_hi;
+  reg [APB_DATA_W-1:0] host_reg_rng_rx1;
+  reg [APB_DATA_W-1:0] host_reg_rng_tx2;
+  reg [APB_DATA_W-1:0] host_reg_rng_rx3;
+  reg [RNG_HI_W-1:0] host_reg_rng_hi;
   reg host_reg_spectrum_busy;
 
   // register images as read
-  wire [31:0] host_val_config_info;
-  wire [31:0] host_val_ctrl;
-  wire [31:0] host_val_status;
-  wire [31:0] host_val_irq_status;
-  wire [31:0] host_val_irq_enable;
-  wire [31:0] host_val_fe_cfg;
-  wire [31:0] host_val_acq_cfg0;
-  wire [31:0] host_val_acq_cfg1;
-  wire [31:0] host_val_acq_cfg2;
-  wire [31:0] host_val_fpd_cfg;
-  wire [31:0] host_val_ant_delay;
-  wire [31:0] host_val_tx_cfg;
-  wire [31:0] host_val_rx_tag;
-  wire [31:0] host_val_time_load_lo;
-  wire [31:0] host_val_time_load_hi;
-  wire [31:0] host_val_time_snap_hi;
-  wire [31:0] host_val_tx_time_hi;
-  wire [31:0] host_val_trk_alpha;
-  wire [31:0] host_val_trk_beta;
-  wire [31:0] host_val_pres_time_hi;
-  wire [31:0] host_val_rng_cmd;
-  wire [31:0] host_val_rng_hi;
-  wire [31:0] host_val_fifo_status;
-  wire [31:0] host_val_rx_peak;
-  wire [31:0] host_val_rx_cfo;
-  wire [31:0] host_val_code;
+  wire [APB_DATA_W-1:0] host_val_config_info;
+  wire [APB_DATA_W-1:0] host_val_ctrl;
+  wire [APB_DATA_W-1:0] host_val_status;
+  wire [APB_DATA_W-1:0] host_val_irq_status;
+  wire [APB_DATA_W-1:0] host_val_irq_enable;
+  wire [APB_DATA_W-1:0] host_val_fe_cfg;
+  wire [APB_DATA_W-1:0] host_val_acq_cfg0;
+  wire [APB_DATA_W-1:0] host_val_acq_cfg1;
+  wire [APB_DATA_W-1:0] host_val_acq_cfg2;
+  wire [APB_DATA_W-1:0] host_val_fpd_cfg;
+  wire [APB_DATA_W-1:0] host_val_ant_delay;
+  wire [APB_DATA_W-1:0] host_val_tx_cfg;
+  wire [APB_DATA_W-1:0] host_val_rx_tag;
+  wire [APB_DATA_W-1:0] host_val_time_load_lo;
+  wire [APB_DATA_W-1:0] host_val_time_load_hi;
+  wire [APB_DATA_W-1:0] host_val_time_snap_hi;
+  wire [APB_DATA_W-1:0] host_val_tx_time_hi;
+  wire [APB_DATA_W-1:0] host_val_trk_alpha;
+  wire [APB_DATA_W-1:0] host_val_trk_beta;
+  wire [APB_DATA_W-1:0] host_val_pres_time_hi;
+  wire [APB_DATA_W-1:0] host_val_rng_cmd;
+  wire [APB_DATA_W-1:0] host_val_rng_hi;
+  wire [APB_DATA_W-1:0] host_val_fifo_status;
+  wire [APB_DATA_W-1:0] host_val_rx_peak;
+  wire [APB_DATA_W-1:0] host_val_rx_cfo;
+  wire [APB_DATA_W-1:0] host_val_code;
 
   // write data merged into the addressed register
   // each register takes only its own fields of its merge
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] host_merged_ctrl;
-  wire [31:0] host_merged_irq_enable;
-  wire [31:0] host_merged_fe_cfg;
-  wire [31:0] host_merged_acq_cfg0;
-  wire [31:0] host_merged_acq_cfg1;
-  wire [31:0] host_merged_acq_cfg2;
-  wire [31:0] host_merged_fpd_cfg;
-  wire [31:0] host_merged_ant_delay;
-  wire [31:0] host_merged_tx_cfg;
-  wire [31:0] host_merged_rx_tag;
-  wire [31:0] host_merged_time_load_lo;
-  wire [31:0] host_merged_time_load_hi;
-  wire [31:0] host_merged_tx_time_lo;
-  wire [31:0] host_merged_tx_time_hi;
-  wire [31:0] host_merged_trk_alpha;
-  wire [31:0] host_merged_trk_beta;
-  wire [31:0] host_merged_trk_dt_limit;
-  wire [31:0] host_merged_pres_time_lo;
-  wire [31:0] host_merged_pres_time_hi;
-  wire [31:0] host_merged_rng_cmd;
-  wire [31:0] host_merged_rng_rx1;
-  wire [31:0] host_merged_rng_tx2;
-  wire [31:0] host_merged_rng_rx3;
-  wire [31:0] host_merged_rng_hi;
+  wire [APB_DATA_W-1:0] host_merged_ctrl;
+  wire [APB_DATA_W-1:0] host_merged_irq_enable;
+  wire [APB_DATA_W-1:0] host_merged_fe_cfg;
+  wire [APB_DATA_W-1:0] host_merged_acq_cfg0;
+  wire [APB_DATA_W-1:0] host_merged_acq_cfg1;
+  wire [APB_DATA_W-1:0] host_merged_acq_cfg2;
+  wire [APB_DATA_W-1:0] host_merged_fpd_cfg;
+  wire [APB_DATA_W-1:0] host_merged_ant_delay;
+  wire [APB_DATA_W-1:0] host_merged_tx_cfg;
+  wire [APB_DATA_W-1:0] host_merged_rx_tag;
+  wire [APB_DATA_W-1:0] host_merged_time_load_lo;
+  wire [APB_DATA_W-1:0] host_merged_time_load_hi;
+  wire [APB_DATA_W-1:0] host_merged_tx_time_lo;
+  wire [APB_DATA_W-1:0] host_merged_tx_time_hi;
+  wire [APB_DATA_W-1:0] host_merged_trk_alpha;
+  wire [APB_DATA_W-1:0] host_merged_trk_beta;
+  wire [APB_DATA_W-1:0] host_merged_trk_dt_limit;
+  wire [APB_DATA_W-1:0] host_merged_pres_time_lo;
+  wire [APB_DATA_W-1:0] host_merged_pres_time_hi;
+  wire [APB_DATA_W-1:0] host_merged_rng_cmd;
+  wire [APB_DATA_W-1:0] host_merged_rng_rx1;
+  wire [APB_DATA_W-1:0] host_merged_rng_tx2;
+  wire [APB_DATA_W-1:0] host_merged_rng_rx3;
+  wire [APB_DATA_W-1:0] host_merged_rng_hi;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire host_code_guard;
@@ -559,14 +559,14 @@ module sfu_host_apb #(
 
   // read mux
   always @(*) begin
-    prdata = 32'd0;
+    prdata = {APB_DATA_W{1'b0}};
     case ({
       host_apb_word, 2'b00
     })
       REG_ID: prdata = SFU_ID_VALUE;
       REG_CONFIG_INFO: prdata = host_val_config_info;
       REG_CTRL: prdata = host_val_ctrl;
-      REG_SOFT_RESET: prdata = 32'd0;
+      REG_SOFT_RESET: prdata = {APB_DATA_W{1'b0}};
       REG_STATUS: prdata = host_val_status;
       REG_IRQ_STATUS: prdata = host_val_irq_status;
       REG_IRQ_ENABLE: prdata = host_val_irq_enable;
@@ -578,31 +578,31 @@ module sfu_host_apb #(
       REG_ANT_DELAY: prdata = host_val_ant_delay;
       REG_TX_CFG: prdata = host_val_tx_cfg;
       REG_RX_TAG: prdata = host_val_rx_tag;
-      REG_CODE_COMMIT: prdata = 32'd0;
+      REG_CODE_COMMIT: prdata = {APB_DATA_W{1'b0}};
       REG_TIME_LOAD_LO: prdata = host_val_time_load_lo;
       REG_TIME_LOAD_HI: prdata = host_val_time_load_hi;
-      REG_TIME_LOAD: prdata = 32'd0;
-      REG_TIME_SNAP_LO: prdata = sys_time[31:0];
+      REG_TIME_LOAD: prdata = {APB_DATA_W{1'b0}};
+      REG_TIME_SNAP_LO: prdata = sys_time[APB_DATA_W-1:0];
       REG_TIME_SNAP_HI: prdata = host_val_time_snap_hi;
       REG_TX_TIME_LO: prdata = host_reg_tx_time_lo;
       REG_TX_TIME_HI: prdata = host_val_tx_time_hi;
-      REG_TX_REQ: prdata = 32'd0;
+      REG_TX_REQ: prdata = {APB_DATA_W{1'b0}};
       REG_TRK_ALPHA: prdata = host_val_trk_alpha;
       REG_TRK_BETA: prdata = host_val_trk_beta;
       REG_TRK_DT_LIMIT: prdata = cfg_trk_dt_limit;
       REG_PRES_TIME_LO: prdata = host_reg_pres_time_lo;
       REG_PRES_TIME_HI: prdata = host_val_pres_time_hi;
-      REG_PREDICT_REQ: prdata = 32'd0;
+      REG_PREDICT_REQ: prdata = {APB_DATA_W{1'b0}};
       REG_RNG_CMD: prdata = host_val_rng_cmd;
       REG_RNG_RX1: prdata = host_reg_rng_rx1;
       REG_RNG_TX2: prdata = host_reg_rng_tx2;
       REG_RNG_RX3: prdata = host_reg_rng_rx3;
       REG_RNG_HI: prdata = host_val_rng_hi;
       REG_FIFO_STATUS: prdata = host_val_fifo_status;
-      REG_FIFO_DATA0: prdata = host_fifo_head[31:0];
-      REG_FIFO_DATA1: prdata = host_fifo_head[63:32];
-      REG_FIFO_DATA2: prdata = host_fifo_head[95:64];
-      REG_FIFO_DATA3: prdata = host_fifo_head[127:96];
+      REG_FIFO_DATA0: prdata = host_fifo_head[0*APB_DATA_W+:APB_DATA_W];
+      REG_FIFO_DATA1: prdata = host_fifo_head[1*APB_DATA_W+:APB_DATA_W];
+      REG_FIFO_DATA2: prdata = host_fifo_head[2*APB_DATA_W+:APB_DATA_W];
+      REG_FIFO_DATA3: prdata = host_fifo_head[3*APB_DATA_W+:APB_DATA_W];
       REG_RX_PEAK: prdata = host_val_rx_peak;
       REG_RX_CFO: prdata = host_val_rx_cfo;
       default: begin
@@ -669,7 +669,7 @@ module sfu_host_apb #(
     {(APB_DATA_W - RX_PEAK_INDEX_LSB - $clog2(FFT_N)) {1'b0}}, fpd_peak_index, fpd_peak_mag
   };
   assign host_val_rx_cfo = {{(32 - NCO_W) {fe_nco_word[NCO_W-1]}}, fe_nco_word};
-  assign host_val_code = host_code[host_apb_code_index*32+:32];
+  assign host_val_code = host_code[host_apb_code_index*APB_DATA_W+:APB_DATA_W];
 
   // byte-strobe merges
   // Every register merges the strobed bytes with its own image, which is
@@ -703,7 +703,7 @@ module sfu_host_apb #(
   // read/write configuration
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_reg_ctrl <= 2'd0;
+      host_reg_ctrl <= {CTRL_W{1'b0}};
       host_reg_irq_enable <= {IRQ_W{1'b0}};
       cfg_dc_shift <= FE_DC_SHIFT_RESET;
       cfg_gain <= FE_GAIN_RESET;
@@ -718,29 +718,29 @@ module sfu_host_apb #(
       cfg_noise_factor <= NOISE_FACTOR_RESET;
       cfg_peak_frac <= PEAK_FRAC_RESET;
       cfg_search_back <= EIGHTH_N;
-      cfg_ant_delay_rx <= 16'd0;
-      cfg_ant_delay_tx <= 16'd0;
+      cfg_ant_delay_rx <= {ANT_DELAY_W{1'b0}};
+      cfg_ant_delay_tx <= {ANT_DELAY_W{1'b0}};
       cfg_turnaround <= TURNAROUND_RESET;
-      host_reg_rx_tag <= 8'd0;
+      host_reg_rx_tag <= {RX_TAG_TAG_W{1'b0}};
       host_reg_time_load_lo <= {TIME_LOAD_LO_W{1'b0}};
       host_reg_time_load_hi <= {TIME_HI_W{1'b0}};
-      host_reg_tx_time_lo <= 32'd0;
+      host_reg_tx_time_lo <= {APB_DATA_W{1'b0}};
       host_reg_tx_time_hi <= {TIME_HI_W{1'b0}};
       cfg_trk_alpha <= TRK_ALPHA_RESET;
       cfg_trk_beta <= TRK_BETA_RESET;
       cfg_trk_dt_limit <= DT_LIMIT_RESET;
-      host_reg_pres_time_lo <= 32'd0;
+      host_reg_pres_time_lo <= {APB_DATA_W{1'b0}};
       host_reg_pres_time_hi <= {TIME_HI_W{1'b0}};
       host_reg_tp <= {TIME_W{1'b0}};
       host_reg_rng_ctrl <= {RNG_CMD_CTRL_W{1'b0}};
       host_reg_rng_tags <= {(3 * TAG_W) {1'b0}};
-      host_reg_rng_rx1 <= 32'd0;
-      host_reg_rng_tx2 <= 32'd0;
-      host_reg_rng_rx3 <= 32'd0;
-      host_reg_rng_hi <= 24'd0;
+      host_reg_rng_rx1 <= {APB_DATA_W{1'b0}};
+      host_reg_rng_tx2 <= {APB_DATA_W{1'b0}};
+      host_reg_rng_rx3 <= {APB_DATA_W{1'b0}};
+      host_reg_rng_hi <= {RNG_HI_W{1'b0}};
     end else if (host_apb_commit_write) begin
       if (host_apb_hit_ctrl) begin
-        host_reg_ctrl <= host_merged_ctrl[1:0];
+        host_reg_ctrl <= host_merged_ctrl[CTRL_W-1:0];
       end
       if (host_apb_hit_irq_enable) begin
         host_reg_irq_enable <= host_merged_irq_enable[IRQ_W-1:0];
@@ -820,7 +820,7 @@ module sfu_host_apb #(
         host_reg_rng_rx3 <= host_merged_rng_rx3;
       end
       if (host_apb_hit_rng_hi) begin
-        host_reg_rng_hi <= host_merged_rng_hi[23:0];
+        host_reg_rng_hi <= host_merged_rng_hi[RNG_HI_W-1:0];
       end
     end
   end
@@ -837,15 +837,15 @@ module sfu_host_apb #(
   // address decode in front of the code registers.
   generate
     for (word = 0; word < CODE_WORDS; word = word + 1) begin : g_code
-      wire [31:0] host_code_merged = (host_code[word*32+:32] & ~host_apb_mask) |
+      wire [APB_DATA_W-1:0] host_code_merged = (host_code[word*APB_DATA_W+:APB_DATA_W] & ~host_apb_mask) |
           (host_apb_wdata & host_apb_mask);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          host_code[word*32+:32] <= 32'd0;
+          host_code[word*APB_DATA_W+:APB_DATA_W] <= {APB_DATA_W{1'b0}};
         end else if (host_apb_commit_write && host_apb_code_hit &&
                      (host_apb_code_index == word)) begin
-          host_code[word*32+:32] <= host_code_merged;
+          host_code[word*APB_DATA_W+:APB_DATA_W] <= host_code_merged;
         end
       end
     end
@@ -862,8 +862,8 @@ module sfu_host_apb #(
       host_tb_load <= 1'b0;
       host_rx_tag_load <= 1'b0;
       host_tx_req <= 1'b0;
-      host_tx_symbols <= 11'd0;
-      host_tx_tag <= 8'd0;
+      host_tx_symbols <= {SYM_COUNT_W{1'b0}};
+      host_tx_tag <= {TAG_W{1'b0}};
       host_reg_time_snap_hi <= {TIME_HI_W{1'b0}};
     end else begin
       host_rx_reset <= host_apb_commit_write & host_apb_hit_soft_reset & host_apb_wdata[SRST_RX_BIT];
@@ -881,7 +881,7 @@ module sfu_host_apb #(
         host_tx_tag <= host_apb_wdata[TX_REQ_TAG_LSB+:TX_REQ_TAG_W];
       end
       if (host_apb_commit_read && host_apb_hit_time_snap_lo) begin
-        host_reg_time_snap_hi <= sys_time[TIME_W-1:32];
+        host_reg_time_snap_hi <= sys_time[TIME_W-1:APB_DATA_W];
       end
     end
   end

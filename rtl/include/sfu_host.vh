@@ -5,7 +5,9 @@ localparam APB_STRB_W = APB_DATA_W / 8;
 localparam APB_PROT_W = 3;
 
 // stored register fields
+localparam CTRL_W = 2;
 localparam RNG_HI_W = RNG_HI_RX1_W + RNG_HI_TX2_W + RNG_HI_RX3_W;
+localparam INFO_FIELD_W = 8;
 
 // register reset values
 localparam FE_DC_SHIFT_RESET = 4'd10;

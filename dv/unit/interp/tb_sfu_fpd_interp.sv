@@ -35,7 +35,7 @@ module tb_sfu_fpd_interp;
   // One request and its truth
   // ------------------------------------------------------------------
 
-  class interp_case;
+  class fpd_interp_case;
     string family;
     int edge_index;
     longint re[INTERP_TAPS];
@@ -118,8 +118,8 @@ module tb_sfu_fpd_interp;
 
     // Edge as the detector finds it: the first sample at or above a fraction
     // of the peak magnitude in a window around the paths.
-    function interp_case make(string family, int location, real fraction, real first_position);
-      interp_case item = new();
+    function fpd_interp_case make(string family, int location, real fraction, real first_position);
+      fpd_interp_case item = new();
       real magnitude[int];
       real peak = 0.0;
       int edge_offset = 0;
@@ -150,7 +150,7 @@ module tb_sfu_fpd_interp;
   // Fixed-point reference, from the algorithm as documented
   // ------------------------------------------------------------------
 
-  class interp_model;
+  class fpd_interp_model;
     row_t table_rows[INTERP_POINTS];
     int no_peak_count;
     int edge_fraction_count;
@@ -163,7 +163,7 @@ module tb_sfu_fpd_interp;
       return quotient;
     endfunction
 
-    function longint position(interp_case item);
+    function longint position(fpd_interp_case item);
       longint span = 0;
       int top = -1;
       int shift;
@@ -277,12 +277,12 @@ module tb_sfu_fpd_interp;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  logic interp_start = 1'b0;
-  logic [LOG2N-1:0] interp_edge_index = '0;
-  logic [INTERP_TAPS*CIR_WORD_W-1:0] interp_samples = '0;
-  logic interp_busy;
-  logic interp_done;
-  logic [POS_W-1:0] interp_first_path;
+  logic fpd_interp_start = 1'b0;
+  logic [LOG2N-1:0] fpd_interp_edge_index = '0;
+  logic [INTERP_TAPS*CIR_WORD_W-1:0] fpd_interp_samples = '0;
+  logic fpd_interp_busy;
+  logic fpd_interp_done;
+  logic [POS_W-1:0] fpd_interp_first_path;
 
   always #1 clk = ~clk;
 
@@ -291,12 +291,12 @@ module tb_sfu_fpd_interp;
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
-      .interp_start(interp_start),
-      .interp_edge_index(interp_edge_index),
-      .interp_samples(interp_samples),
-      .interp_busy(interp_busy),
-      .interp_done(interp_done),
-      .interp_first_path(interp_first_path)
+      .fpd_interp_start(fpd_interp_start),
+      .fpd_interp_edge_index(fpd_interp_edge_index),
+      .fpd_interp_samples(fpd_interp_samples),
+      .fpd_interp_busy(fpd_interp_busy),
+      .fpd_interp_done(fpd_interp_done),
+      .fpd_interp_first_path(fpd_interp_first_path)
   );
 
   // second copy of the table for the reference
@@ -305,22 +305,22 @@ module tb_sfu_fpd_interp;
 
   sfu_fpd_interp_coef u_table (
       .clk(clk),
-      .interp_coef_point(table_point),
-      .interp_coef_row(table_row)
+      .fpd_interp_coef_point(table_point),
+      .fpd_interp_coef_row(table_row)
   );
 
   // ------------------------------------------------------------------
   // Test
   // ------------------------------------------------------------------
 
-  interp_model model;
+  fpd_interp_model model;
   cir_builder builder;
   int errors;
   int mismatches;
   int runs;
   int done_count;
 
-  always @(posedge clk) if (interp_done) done_count++;
+  always @(posedge clk) if (fpd_interp_done) done_count++;
 
   task automatic load_table();
     for (int j = 0; j < INTERP_POINTS; j++) begin
@@ -335,22 +335,22 @@ module tb_sfu_fpd_interp;
 
   // Drive one request from a falling edge and check it against the
   // reference. It starts in the first cycle that busy allows.
-  task automatic run_case(interp_case item, output longint result);
+  task automatic run_case(fpd_interp_case item, output longint result);
     longint expected;
     int cycles = 0;
-    while (interp_busy) @(negedge clk);
-    interp_start = 1'b1;
-    interp_edge_index = item.edge_index[LOG2N-1:0];
-    interp_samples = item.packed_samples();
+    while (fpd_interp_busy) @(negedge clk);
+    fpd_interp_start = 1'b1;
+    fpd_interp_edge_index = item.edge_index[LOG2N-1:0];
+    fpd_interp_samples = item.packed_samples();
     @(negedge clk);
-    interp_start = 1'b0;
-    interp_samples = {(INTERP_TAPS * CIR_WORD_W) {1'bx}};
+    fpd_interp_start = 1'b0;
+    fpd_interp_samples = {(INTERP_TAPS * CIR_WORD_W) {1'bx}};
     cycles = 1;
-    while (!interp_done) begin
+    while (!fpd_interp_done) begin
       @(negedge clk);
       cycles++;
     end
-    result   = longint'(interp_first_path);
+    result   = longint'(fpd_interp_first_path);
     expected = model.position(item);
     runs++;
     if (result != expected) begin
@@ -386,7 +386,7 @@ module tb_sfu_fpd_interp;
     longint result;
     for (int offset = 0; offset < UNITS; offset++) begin
       for (int repeat_index = 0; repeat_index < 4; repeat_index++) begin
-        interp_case item;
+        fpd_interp_case item;
         int location = $urandom_range(FFT_N - 1);
         real position = real'(offset) / UNITS;
         builder.clear();
@@ -406,7 +406,7 @@ module tb_sfu_fpd_interp;
     longint result;
     for (int offset = 0; offset < UNITS; offset++) begin
       for (int phase_index = 0; phase_index < 5; phase_index++) begin
-        interp_case item;
+        fpd_interp_case item;
         int location = $urandom_range(FFT_N - 1);
         real position = real'(offset) / UNITS;
         real first_phase = 2.0 * PI * uniform();
@@ -429,7 +429,7 @@ module tb_sfu_fpd_interp;
   task automatic random_family(int count);
     longint result;
     for (int run_index = 0; run_index < count; run_index++) begin
-      interp_case item = new();
+      fpd_interp_case item = new();
       int scale = $urandom_range(23);
       item.family = "random";
       item.edge_index = (run_index < 4) ? run_index % 2 * (FFT_N - 1) : $urandom_range(FFT_N - 1);
@@ -470,7 +470,7 @@ module tb_sfu_fpd_interp;
   // gives for a single path. The FIR rings ahead of the edge into a small
   // maximum, which must not be taken for the path near 34.0.
   task automatic narrow_pulse();
-    interp_case item = new();
+    fpd_interp_case item = new();
     longint result;
     longint error;
     longint pulse_re[INTERP_TAPS] = '{-3458, 150639, 898526, 161100, 335, -7781};
@@ -494,7 +494,7 @@ module tb_sfu_fpd_interp;
   // A reset in mid-operation drops the request. The next request starts in
   // the first cycle after the reset and is the only one to finish.
   task automatic reset_in_flight();
-    interp_case item;
+    fpd_interp_case item;
     longint result;
     int done_before;
     builder.clear();
@@ -502,16 +502,16 @@ module tb_sfu_fpd_interp;
     builder.add_path(0.3, 1.0, 0.0);
     item = builder.make("reset", 17, 0.25, 0.3);
     @(negedge clk);
-    interp_start = 1'b1;
-    interp_edge_index = item.edge_index[LOG2N-1:0];
-    interp_samples = item.packed_samples();
+    fpd_interp_start = 1'b1;
+    fpd_interp_edge_index = item.edge_index[LOG2N-1:0];
+    fpd_interp_samples = item.packed_samples();
     @(negedge clk);
-    interp_start = 1'b0;
+    fpd_interp_start = 1'b0;
     repeat ($urandom_range(INTERP_LATENCY - 2, 1)) @(negedge clk);
     done_before = done_count;
     rst_n = 1'b0;
     @(negedge clk);
-    if (interp_busy || interp_done) begin
+    if (fpd_interp_busy || fpd_interp_done) begin
       errors++;
       $error("busy or done while in reset");
     end
