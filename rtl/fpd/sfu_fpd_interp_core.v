@@ -109,27 +109,27 @@ module sfu_fpd_interp_core #(
   // parabola and divider
   reg fpd_interp_parabola_half;
   reg fpd_interp_parabola_split;
-  reg [INTERP_SIDE_LOW_W:0] fpd_interp_num_low;
-  reg [INTERP_SIDE_LOW_W:0] fpd_interp_side_low;
-  reg [INTERP_MAG_W-INTERP_SIDE_LOW_W-1:0] fpd_interp_left_top;
-  reg [INTERP_MAG_W-INTERP_SIDE_LOW_W-1:0] fpd_interp_right_top;
+  reg [INTERP_SIDE_LOW_W:0] fpd_interp_num_low_s89;
+  reg [INTERP_SIDE_LOW_W:0] fpd_interp_side_low_s89;
+  reg [INTERP_MAG_W-INTERP_SIDE_LOW_W-1:0] fpd_interp_left_top_s89;
+  reg [INTERP_MAG_W-INTERP_SIDE_LOW_W-1:0] fpd_interp_right_top_s89;
   reg fpd_interp_parabola_ready;
-  reg [INTERP_NUM_W-1:0] fpd_interp_num;
-  reg [INTERP_NUM_W-1:0] fpd_interp_side_sum;
-  reg fpd_interp_negative;
-  reg [INTERP_MAG_W-1:0] fpd_interp_num_abs;
-  reg [INTERP_DEN_LOW_W:0] fpd_interp_den_low;
-  reg [INTERP_DEN_W-INTERP_DEN_LOW_W-2:0] fpd_interp_mid_top;
-  reg [INTERP_DEN_W-INTERP_DEN_LOW_W-2:0] fpd_interp_side_top;
-  reg [INTERP_DEN_W-1:0] fpd_interp_den;
-  reg [INTERP_DEN_LOW_W:0] fpd_interp_dividend_low;
+  reg [INTERP_NUM_W-1:0] fpd_interp_num_s90;
+  reg [INTERP_NUM_W-1:0] fpd_interp_side_sum_s90;
+  reg fpd_interp_negative_s91;
+  reg [INTERP_MAG_W-1:0] fpd_interp_num_abs_s91;
+  reg [INTERP_DEN_LOW_W:0] fpd_interp_den_low_s91;
+  reg [INTERP_DEN_W-INTERP_DEN_LOW_W-2:0] fpd_interp_mid_top_s91;
+  reg [INTERP_DEN_W-INTERP_DEN_LOW_W-2:0] fpd_interp_side_top_s91;
+  reg [INTERP_DEN_W-1:0] fpd_interp_den_s92;
+  reg [INTERP_DEN_LOW_W:0] fpd_interp_dividend_low_s92;
   reg [INTERP_REM_W-1:0] fpd_interp_rem;
   reg [INTERP_REM_W-1:0] fpd_interp_divisor;
   reg [INTERP_DIV_LOW_W:0] fpd_interp_trial_low;
   reg fpd_interp_div_decide;
   reg [INTERP_QUOT_W-2:0] fpd_interp_quotient;
   reg fpd_interp_finish;
-  reg [INTERP_FRAC_W-1:0] fpd_interp_fraction_final;
+  reg [INTERP_FRAC_W-1:0] fpd_interp_fraction_s99;
 
   // ------------------------------------------------------------------
   // input capture and normalization
@@ -541,28 +541,28 @@ module sfu_fpd_interp_core #(
   wire [INTERP_NUM_W-1:0] fpd_interp_num_next;
   wire [INTERP_NUM_W-1:0] fpd_interp_side_sum_next;
   assign fpd_interp_num_next = {
-    {1'b0, fpd_interp_right_top} - {1'b0, fpd_interp_left_top} -
-        {{(INTERP_NUM_W - INTERP_SIDE_LOW_W - 1) {1'b0}}, fpd_interp_num_low[INTERP_SIDE_LOW_W]},
-    fpd_interp_num_low[INTERP_SIDE_LOW_W-1:0]
+    {1'b0, fpd_interp_right_top_s89} - {1'b0, fpd_interp_left_top_s89} -
+        {{(INTERP_NUM_W - INTERP_SIDE_LOW_W - 1) {1'b0}}, fpd_interp_num_low_s89[INTERP_SIDE_LOW_W]},
+    fpd_interp_num_low_s89[INTERP_SIDE_LOW_W-1:0]
   };
   assign fpd_interp_side_sum_next = {
-    {1'b0, fpd_interp_left_top} + {1'b0, fpd_interp_right_top} +
-        {{(INTERP_NUM_W - INTERP_SIDE_LOW_W - 1) {1'b0}}, fpd_interp_side_low[INTERP_SIDE_LOW_W]},
-    fpd_interp_side_low[INTERP_SIDE_LOW_W-1:0]
+    {1'b0, fpd_interp_left_top_s89} + {1'b0, fpd_interp_right_top_s89} +
+        {{(INTERP_NUM_W - INTERP_SIDE_LOW_W - 1) {1'b0}}, fpd_interp_side_low_s89[INTERP_SIDE_LOW_W]},
+    fpd_interp_side_low_s89[INTERP_SIDE_LOW_W-1:0]
   };
 
   wire [INTERP_DEN_W-INTERP_DEN_LOW_W-1:0] fpd_interp_den_high;
   wire [INTERP_DEN_LOW_W:0] fpd_interp_dividend_low_next;
   wire [INTERP_REM_W-INTERP_DEN_LOW_W-1:0] fpd_interp_dividend_high;
-  assign fpd_interp_den_high = {1'b0, fpd_interp_mid_top} - {1'b0, fpd_interp_side_top} -
-      {{(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}}, fpd_interp_den_low[INTERP_DEN_LOW_W]};
+  assign fpd_interp_den_high = {1'b0, fpd_interp_mid_top_s91} - {1'b0, fpd_interp_side_top_s91} -
+      {{(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}}, fpd_interp_den_low_s91[INTERP_DEN_LOW_W]};
   assign fpd_interp_dividend_low_next = {
-    1'b0, fpd_interp_num_abs[INTERP_DEN_LOW_W-4:0], 3'b000
-  } + {1'b0, fpd_interp_den_low[INTERP_DEN_LOW_W-1:0]};
+    1'b0, fpd_interp_num_abs_s91[INTERP_DEN_LOW_W-4:0], 3'b000
+  } + {1'b0, fpd_interp_den_low_s91[INTERP_DEN_LOW_W-1:0]};
   assign fpd_interp_dividend_high = {
-    2'b00, fpd_interp_num_abs[INTERP_MAG_W-1:INTERP_DEN_LOW_W-3]
-  } + {3'b000, fpd_interp_den[INTERP_DEN_W-1:INTERP_DEN_LOW_W]} +
-      {{(INTERP_REM_W - INTERP_DEN_LOW_W - 1) {1'b0}}, fpd_interp_dividend_low[INTERP_DEN_LOW_W]};
+    2'b00, fpd_interp_num_abs_s91[INTERP_MAG_W-1:INTERP_DEN_LOW_W-3]
+  } + {3'b000, fpd_interp_den_s92[INTERP_DEN_W-1:INTERP_DEN_LOW_W]} +
+      {{(INTERP_REM_W - INTERP_DEN_LOW_W - 1) {1'b0}}, fpd_interp_dividend_low_s92[INTERP_DEN_LOW_W]};
 
   // Every restoring step takes two cycles. The first registers the low
   // half of the trial difference and its borrow, and the second finishes
@@ -578,20 +578,20 @@ module sfu_fpd_interp_core #(
       fpd_interp_parabola_half <= 1'b0;
       fpd_interp_parabola_valid <= 1'b0;
       fpd_interp_parabola_split <= 1'b0;
-      fpd_interp_num_low <= {(INTERP_SIDE_LOW_W + 1) {1'b0}};
-      fpd_interp_side_low <= {(INTERP_SIDE_LOW_W + 1) {1'b0}};
-      fpd_interp_left_top <= {(INTERP_MAG_W - INTERP_SIDE_LOW_W) {1'b0}};
-      fpd_interp_right_top <= {(INTERP_MAG_W - INTERP_SIDE_LOW_W) {1'b0}};
+      fpd_interp_num_low_s89 <= {(INTERP_SIDE_LOW_W + 1) {1'b0}};
+      fpd_interp_side_low_s89 <= {(INTERP_SIDE_LOW_W + 1) {1'b0}};
+      fpd_interp_left_top_s89 <= {(INTERP_MAG_W - INTERP_SIDE_LOW_W) {1'b0}};
+      fpd_interp_right_top_s89 <= {(INTERP_MAG_W - INTERP_SIDE_LOW_W) {1'b0}};
       fpd_interp_parabola_ready <= 1'b0;
-      fpd_interp_num <= {INTERP_NUM_W{1'b0}};
-      fpd_interp_side_sum <= {INTERP_NUM_W{1'b0}};
-      fpd_interp_negative <= 1'b0;
-      fpd_interp_num_abs <= {INTERP_MAG_W{1'b0}};
-      fpd_interp_den_low <= {(INTERP_DEN_LOW_W + 1) {1'b0}};
-      fpd_interp_mid_top <= {(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}};
-      fpd_interp_side_top <= {(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}};
-      fpd_interp_den <= {INTERP_DEN_W{1'b0}};
-      fpd_interp_dividend_low <= {(INTERP_DEN_LOW_W + 1) {1'b0}};
+      fpd_interp_num_s90 <= {INTERP_NUM_W{1'b0}};
+      fpd_interp_side_sum_s90 <= {INTERP_NUM_W{1'b0}};
+      fpd_interp_negative_s91 <= 1'b0;
+      fpd_interp_num_abs_s91 <= {INTERP_MAG_W{1'b0}};
+      fpd_interp_den_low_s91 <= {(INTERP_DEN_LOW_W + 1) {1'b0}};
+      fpd_interp_mid_top_s91 <= {(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}};
+      fpd_interp_side_top_s91 <= {(INTERP_DEN_W - INTERP_DEN_LOW_W - 1) {1'b0}};
+      fpd_interp_den_s92 <= {INTERP_DEN_W{1'b0}};
+      fpd_interp_dividend_low_s92 <= {(INTERP_DEN_LOW_W + 1) {1'b0}};
       fpd_interp_div_active <= 1'b0;
       fpd_interp_div_decide <= 1'b0;
       fpd_interp_div_step <= {DIV_STEP_W{1'b0}};
@@ -607,34 +607,34 @@ module sfu_fpd_interp_core #(
 
       // n = right - left and l + r, low halves first
       if (fpd_interp_searched) begin
-        fpd_interp_num_low <= {1'b0, fpd_interp_pick_right[INTERP_SIDE_LOW_W-1:0]} -
+        fpd_interp_num_low_s89 <= {1'b0, fpd_interp_pick_right[INTERP_SIDE_LOW_W-1:0]} -
             {1'b0, fpd_interp_pick_left[INTERP_SIDE_LOW_W-1:0]};
-        fpd_interp_side_low <= {1'b0, fpd_interp_pick_left[INTERP_SIDE_LOW_W-1:0]} +
+        fpd_interp_side_low_s89 <= {1'b0, fpd_interp_pick_left[INTERP_SIDE_LOW_W-1:0]} +
             {1'b0, fpd_interp_pick_right[INTERP_SIDE_LOW_W-1:0]};
-        fpd_interp_left_top <= fpd_interp_pick_left[INTERP_MAG_W-1:INTERP_SIDE_LOW_W];
-        fpd_interp_right_top <= fpd_interp_pick_right[INTERP_MAG_W-1:INTERP_SIDE_LOW_W];
+        fpd_interp_left_top_s89 <= fpd_interp_pick_left[INTERP_MAG_W-1:INTERP_SIDE_LOW_W];
+        fpd_interp_right_top_s89 <= fpd_interp_pick_right[INTERP_MAG_W-1:INTERP_SIDE_LOW_W];
       end
 
       if (fpd_interp_parabola_half) begin
-        fpd_interp_num <= fpd_interp_num_next;
-        fpd_interp_side_sum <= fpd_interp_side_sum_next;
+        fpd_interp_num_s90 <= fpd_interp_num_next;
+        fpd_interp_side_sum_s90 <= fpd_interp_side_sum_next;
       end
 
       // |n| and the low half of d = 2 mid - left - right
       if (fpd_interp_parabola_valid) begin
-        fpd_interp_negative <= fpd_interp_num[INTERP_NUM_W-1];
-        fpd_interp_num_abs <= fpd_interp_num[INTERP_NUM_W-1] ? (~fpd_interp_num[INTERP_MAG_W-1:0] + 1'b1) :
-            fpd_interp_num[INTERP_MAG_W-1:0];
-        fpd_interp_den_low <= {1'b0, fpd_interp_pick_mid[INTERP_DEN_LOW_W-2:0], 1'b0} -
-            {1'b0, fpd_interp_side_sum[INTERP_DEN_LOW_W-1:0]};
-        fpd_interp_mid_top <= fpd_interp_pick_mid[INTERP_MAG_W-1:INTERP_DEN_LOW_W-1];
-        fpd_interp_side_top <= fpd_interp_side_sum[INTERP_NUM_W-1:INTERP_DEN_LOW_W];
+        fpd_interp_negative_s91 <= fpd_interp_num_s90[INTERP_NUM_W-1];
+        fpd_interp_num_abs_s91 <= fpd_interp_num_s90[INTERP_NUM_W-1] ? (~fpd_interp_num_s90[INTERP_MAG_W-1:0] + 1'b1) :
+            fpd_interp_num_s90[INTERP_MAG_W-1:0];
+        fpd_interp_den_low_s91 <= {1'b0, fpd_interp_pick_mid[INTERP_DEN_LOW_W-2:0], 1'b0} -
+            {1'b0, fpd_interp_side_sum_s90[INTERP_DEN_LOW_W-1:0]};
+        fpd_interp_mid_top_s91 <= fpd_interp_pick_mid[INTERP_MAG_W-1:INTERP_DEN_LOW_W-1];
+        fpd_interp_side_top_s91 <= fpd_interp_side_sum_s90[INTERP_NUM_W-1:INTERP_DEN_LOW_W];
       end
 
       // high half of d and low half of 8|n| + d
       if (fpd_interp_parabola_split) begin
-        fpd_interp_den <= {fpd_interp_den_high, fpd_interp_den_low[INTERP_DEN_LOW_W-1:0]};
-        fpd_interp_dividend_low <= fpd_interp_dividend_low_next;
+        fpd_interp_den_s92 <= {fpd_interp_den_high, fpd_interp_den_low_s91[INTERP_DEN_LOW_W-1:0]};
+        fpd_interp_dividend_low_s92 <= fpd_interp_dividend_low_next;
       end
 
       // round(4|n|/d) as floor((8|n| + d) / 2d), the divisor starting at 8d
@@ -642,8 +642,10 @@ module sfu_fpd_interp_core #(
         fpd_interp_div_active <= 1'b1;
         fpd_interp_div_decide <= 1'b0;
         fpd_interp_div_step <= INTERP_QUOT_W[DIV_STEP_W-1:0] - 1'b1;
-        fpd_interp_rem <= {fpd_interp_dividend_high, fpd_interp_dividend_low[INTERP_DEN_LOW_W-1:0]};
-        fpd_interp_divisor <= {fpd_interp_den, 3'b000};
+        fpd_interp_rem <= {
+          fpd_interp_dividend_high, fpd_interp_dividend_low_s92[INTERP_DEN_LOW_W-1:0]
+        };
+        fpd_interp_divisor <= {fpd_interp_den_s92, 3'b000};
         fpd_interp_quotient <= {(INTERP_QUOT_W - 1) {1'b0}};
       end else if (fpd_interp_div_active && !fpd_interp_div_decide) begin
         fpd_interp_div_decide <= 1'b1;
@@ -677,28 +679,28 @@ module sfu_fpd_interp_core #(
   wire [INTERP_QUOT_W-1:0] fpd_interp_quotient_done = {fpd_interp_quotient, fpd_interp_fits};
   wire [INTERP_FRAC_W-1:0] fpd_interp_fraction_abs = fpd_interp_found ? {1'b0, fpd_interp_quotient_done} :
       {INTERP_FRAC_W{1'b0}};
-  wire [INTERP_FRAC_W-1:0] fpd_interp_fraction = fpd_interp_negative ? (~fpd_interp_fraction_abs + 1'b1) :
+  wire [INTERP_FRAC_W-1:0] fpd_interp_fraction = fpd_interp_negative_s91 ? (~fpd_interp_fraction_abs + 1'b1) :
       fpd_interp_fraction_abs;
   wire [INTERP_POINT_W-1:0] fpd_interp_point_taken = fpd_interp_found ? fpd_interp_pick_point :
       fpd_interp_best_point;
   wire [POS_W-1:0] fpd_interp_position = {fpd_interp_base_s1, {TIME_FRAC_W{1'b0}}} +
       {{(POS_W - INTERP_POINT_W - INTERP_STEP_BITS) {1'b0}}, fpd_interp_point_taken,
        {INTERP_STEP_BITS{1'b0}}} +
-      {{(POS_W - INTERP_FRAC_W) {fpd_interp_fraction_final[INTERP_FRAC_W-1]}}, fpd_interp_fraction_final};
+      {{(POS_W - INTERP_FRAC_W) {fpd_interp_fraction_s99[INTERP_FRAC_W-1]}}, fpd_interp_fraction_s99};
 
   // The last quotient bit only reaches the fraction register, and the sum
   // follows a cycle later. Both in one cycle missed the clock.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fpd_interp_finish <= 1'b0;
-      fpd_interp_fraction_final <= {INTERP_FRAC_W{1'b0}};
+      fpd_interp_fraction_s99 <= {INTERP_FRAC_W{1'b0}};
       fpd_interp_busy <= 1'b0;
       fpd_interp_done <= 1'b0;
       fpd_interp_first_path <= {POS_W{1'b0}};
     end else begin
       fpd_interp_finish <= fpd_interp_div_last;
       if (fpd_interp_div_last) begin
-        fpd_interp_fraction_final <= fpd_interp_fraction;
+        fpd_interp_fraction_s99 <= fpd_interp_fraction;
       end
 
       fpd_interp_done <= fpd_interp_finish;
