@@ -292,12 +292,12 @@ or dropped by its sign. The position is summed a cycle after the last
 quotient bit.
 
 In ``make synth`` of the whole block, the worst endpoint of the core keeps
-325 ps of setup slack before repair (``build/synth/timing.txt`` reports
-every endpoint). The pipeline was set by that report, which moves by 50 to
-200 ps from one build to the next, so we aim for more than 200 ps on every
-path of the detector. Folding the FIR still saves about a quarter of the
-area against one point per cycle. Place and route were not run on the core
-alone.
+306 ps of setup slack before repair, and no path of the detector, the
+timestamp unit or the host comes within 200 ps of the clock. Synthesis
+results move by 50 to 200 ps from one build to the next, so we pipeline
+every path of the detector for more than 200 ps. Folding the FIR still
+saves about a quarter of the area against one point per cycle. Place and
+route were not run on the core alone.
 
 Verification
 ------------

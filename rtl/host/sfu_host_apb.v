@@ -390,7 +390,7 @@ module sfu_host_apb #(
   assign host_apb_setup_word = paddr[APB_ADDR_W-1:2];
   assign host_apb_setup_code_hit = (host_apb_setup_word[WORD_ADDR_W-1:CODE_INDEX_W] == CODE_PAGE);
 
-  // Transfer registers
+  // transfer registers
   // The bus holds paddr, pwrite, pwdata and pstrb from the setup phase to
   // the end of the access phase, so the copy taken at every edge is the
   // transfer's own in each of its access cycles. Only psel and penable are
