@@ -122,8 +122,8 @@ sampled with ``acq_frame_done``, and compute
 
 with p the detector's ``fpd_first_path`` (unsigned, in units) and
 S̄64 = round(S × 64 / Kused), rounded half away from zero. A restoring
-divider gives one quotient bit per cycle, rounds in the next and puts the
-sign back in the cycle after, so S̄64 is ready 25 cycles after
+divider gives one quotient bit per cycle, decides the rounding in the next
+and adds it with the sign in the cycle after, so S̄64 is ready 25 cycles after
 ``acq_frame_done``. For example, S = −3 and Kused = 128 give
 −192 / 128 = −1.5 and S̄64 = −2. A count of zero gives S̄64 = 0.
 

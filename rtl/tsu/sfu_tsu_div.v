@@ -1,7 +1,7 @@
 // Mean slip per symbol in time units, rounded half away from zero.
 // We divide the magnitude of slip_sum * 64 by the accumulated count one
-// quotient bit per cycle, round on the remainder and put the sign back a
-// cycle later.
+// quotient bit per cycle, decide the rounding on the remainder, and add it
+// with the sign a cycle later.
 
 module sfu_tsu_div #(
     parameter FFT_N = 1024
@@ -48,13 +48,13 @@ module sfu_tsu_div #(
   reg [REM_W-1:0] tsu_div_rem;
   reg tsu_div_signing;
   reg [SLIP_SCALED_W-1:0] tsu_div_magnitude;
+  reg tsu_div_round;
 
   wire [SLIP_SUM_W-1:0] tsu_div_slip_abs;
   wire [REM_W-1:0] tsu_div_trial;
   wire [REM_W-1:0] tsu_div_diff;
   wire tsu_div_fits;
   wire tsu_div_round_up;
-  wire [SLIP_SCALED_W-1:0] tsu_div_rounded;
 
   // magnitude of the signed slip sum, -2^15 included
   assign tsu_div_slip_abs = tsu_div_slip_sum[SLIP_SUM_W-1] ? (~tsu_div_slip_sum + 1'b1) :
@@ -67,7 +67,6 @@ module sfu_tsu_div #(
 
   // round half away from zero on the magnitude
   assign tsu_div_round_up = ({tsu_div_rem, 1'b0} >= {2'b00, tsu_div_divisor});
-  assign tsu_div_rounded = tsu_div_quotient + {{(SLIP_SCALED_W - 1) {1'b0}}, tsu_div_round_up};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,18 +81,21 @@ module sfu_tsu_div #(
       tsu_div_mean <= {(SLIP_SCALED_W + 1) {1'b0}};
       tsu_div_signing <= 1'b0;
       tsu_div_magnitude <= {SLIP_SCALED_W{1'b0}};
+      tsu_div_round <= 1'b0;
     end else begin
       tsu_div_done <= 1'b0;
       tsu_div_signing <= 1'b0;
 
-      // The sign goes back a cycle after the rounding, because both in one
-      // cycle came within about 200 ps of the clock in synthesis.
+      // The rounding is added with the sign a cycle after it is decided,
+      // because the compare, the increment and the negation in one cycle
+      // came within about 200 ps of the clock in synthesis. A negative mean
+      // is -(q + r), which is ~q + 1 - r.
       if (tsu_div_signing) begin
         tsu_div_done <= 1'b1;
-        tsu_div_mean <= tsu_div_negative ? (~{1'b0, tsu_div_magnitude} + 1'b1) :
-            {1'b0, tsu_div_magnitude};
+        tsu_div_mean <= tsu_div_negative ?
+            (~{1'b0, tsu_div_magnitude} + {{SLIP_SCALED_W{1'b0}}, ~tsu_div_round}) :
+            ({1'b0, tsu_div_magnitude} + {{SLIP_SCALED_W{1'b0}}, tsu_div_round});
       end
-
 
       if (tsu_div_start) begin
         tsu_div_busy <= 1'b1;
@@ -117,8 +119,10 @@ module sfu_tsu_div #(
           // a zero count never comes with a good frame, and gives a zero mean
           if (tsu_div_divisor == {SYM_COUNT_W{1'b0}}) begin
             tsu_div_magnitude <= {SLIP_SCALED_W{1'b0}};
+            tsu_div_round <= 1'b0;
           end else begin
-            tsu_div_magnitude <= tsu_div_rounded;
+            tsu_div_magnitude <= tsu_div_quotient;
+            tsu_div_round <= tsu_div_round_up;
           end
         end
       end
