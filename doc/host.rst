@@ -160,13 +160,16 @@ A read of ``FIFO_DATA3`` pops in the cycle its access completes. The new
 level shows in ``FIFO_STATUS`` from the next cycle. A full FIFO that is
 popped and pushed once in one cycle stays full and drops nothing.
 
-The pop and the flush come from the decode of the APB access and the soft
-reset late in the cycle, so they are kept off the data path. The accepted results are
-always the first ones in producer order, so the k-th pushing producer goes
-to slot W + k (W being the write pointer) whatever the pop and the flush do.
-The FIFO works out the slot write enables for no pop, a pop and a flush
-from its registered state, and the pop and the flush pick one of the three
-last.
+The pop comes from ``psel`` and ``penable`` late in the cycle, so it is
+kept off the data path. The accepted results are always the first ones in
+producer order, so the k-th pushing producer goes to slot W + k (W being
+the write pointer) whatever the pop and the flush do. The FIFO works out
+the acceptance for no pop, a pop and a flush from its registered state, and
+the pop and the flush pick one of the three last. The slot write enables
+take only the flush, which is registered. A pop can let in at most one
+more result, always into the slot of the head that it removes, and that
+entry is written into its slot one cycle later from a register. It is then
+the newest entry, so it is never read in that cycle.
 
 The flush is the pulse in cycle C + 1 after the ``SOFT_RESET`` write. It
 empties the FIFO and clears the overflow flag, and the results pushed in

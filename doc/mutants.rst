@@ -128,7 +128,7 @@ Mutants
      - ``tsu_unit_256``
 
    * - m12
-     - ``rtl/host/sfu_host_fifo.v:238``
+     - ``rtl/host/sfu_host_fifo.v:268``
      - ``assign host_fifo_level = {{(8 - LEVEL_W) {1'b0}}, host_fifo_count};``
      - ``assign host_fifo_level = {{(8 - LEVEL_W) {1'b1}}, host_fifo_count};``
      - control

@@ -100,6 +100,10 @@ module sfu_host_fifo #(
   wire [CASES-1:0] host_fifo_case_accept_trk;
   wire [CASES*FIFO_DEPTH-1:0] host_fifo_case_write;
   wire [FIFO_DEPTH-1:0] host_fifo_write;
+  wire host_fifo_extra_rx;
+  wire host_fifo_extra_tx;
+  reg [FIFO_DEPTH-1:0] host_fifo_late_write;
+  reg [ENTRY_W-1:0] host_fifo_late_entry;
   wire [PTR_W-1:0] host_fifo_rd_next;
   wire [PTR_W-1:0] host_fifo_wr_next;
 
@@ -182,8 +186,7 @@ module sfu_host_fifo #(
   assign host_fifo_accept_trk = host_fifo_flush ? host_fifo_case_accept_trk[CASE_FLUSH] :
       host_fifo_pop ? host_fifo_case_accept_trk[CASE_POP] : host_fifo_case_accept_trk[CASE_HOLD];
   assign host_fifo_write = host_fifo_flush ?
-      host_fifo_case_write[CASE_FLUSH*FIFO_DEPTH+:FIFO_DEPTH] : host_fifo_pop ?
-      host_fifo_case_write[CASE_POP*FIFO_DEPTH+:FIFO_DEPTH] :
+      host_fifo_case_write[CASE_FLUSH*FIFO_DEPTH+:FIFO_DEPTH] :
       host_fifo_case_write[CASE_HOLD*FIFO_DEPTH+:FIFO_DEPTH];
 
   assign host_fifo_kept = host_fifo_flush ? {LEVEL_W{1'b0}} :
@@ -214,6 +217,31 @@ module sfu_host_fifo #(
     end
   end
 
+  // Late write of the slot that only a pop frees
+  // A pop lets at most one more push in, always into the slot of the head
+  // that it removes. We store that entry a cycle later, so the storage
+  // enables never wait for the pop, which comes from the APB ports late in
+  // the cycle. The slot is then the newest entry and cannot be the head.
+  assign host_fifo_extra_rx = host_fifo_case_accept_rx[CASE_POP] &
+      ~host_fifo_case_accept_rx[CASE_HOLD];
+  assign host_fifo_extra_tx = host_fifo_case_accept_tx[CASE_POP] &
+      ~host_fifo_case_accept_tx[CASE_HOLD];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_fifo_late_write <= {FIFO_DEPTH{1'b0}};
+    end else begin
+      host_fifo_late_write <= {FIFO_DEPTH{host_fifo_pop & ~host_fifo_flush}} &
+          host_fifo_case_write[CASE_POP*FIFO_DEPTH+:FIFO_DEPTH] &
+          ~host_fifo_case_write[CASE_HOLD*FIFO_DEPTH+:FIFO_DEPTH];
+    end
+  end
+
+  always @(posedge clk) begin
+    host_fifo_late_entry <= host_fifo_extra_rx ? host_fifo_entry_rx :
+        host_fifo_extra_tx ? host_fifo_entry_tx : host_fifo_entry_trk;
+  end
+
   // entry storage, data only
   generate
     for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_slot
@@ -226,6 +254,8 @@ module sfu_host_fifo #(
           end else begin
             host_fifo_mem[slot] <= host_fifo_entry_trk;
           end
+        end else if (host_fifo_late_write[slot]) begin
+          host_fifo_mem[slot] <= host_fifo_late_entry;
         end
       end
     end
