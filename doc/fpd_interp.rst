@@ -271,9 +271,11 @@ its low 15 bits. The third joins the bytes of each part, and the fourth adds
 the parts in pairs. The fifth adds the sign row, the inverted first operand
 selected by the sign bit of the second plus a carry, which stands for
 −2^15 times the first operand. The last two add the pairs, the low 16 bits
-first and the top bits with the carry a cycle later. Signed 4-bit parts
-and whole 32-bit adds were left with less than 50 ps of slack by synthesis
-of the whole block, because of the operand fan-out. The core has six
+first and the top bits with the carry a cycle later. Signed 4-bit parts,
+and unsigned parts without their own operand copies, were left with less
+than 50 ps of slack by synthesis of the whole block, because of the
+operand fan-out. In a synthesis of one multiplier alone, the copies and
+the extra stages added 365 flops, and the core has seven. The core has six
 16 × 16 multipliers for the taps and one squarer. The squarer's operand is
 a register that takes the real part and then the imaginary part, so no
 select sits in front of it. The power is the sum of both squares, which is
@@ -295,8 +297,8 @@ In ``make synth`` of the whole block, the worst endpoint of the core keeps
 306 ps of setup slack before repair, and no path of the detector, the
 timestamp unit or the host comes within 200 ps of the clock. Synthesis
 results move by 50 to 200 ps from one build to the next, so we pipeline
-every path of the detector for more than 200 ps. Folding the FIR still
-saves about a quarter of the area against one point per cycle. Place and
+every path of the detector for more than 200 ps. Folding the FIR halves
+the number of tap multipliers against one point per cycle. Place and
 route were not run on the core alone.
 
 Verification
