@@ -8,19 +8,19 @@ free_n128
 
 [options]
 mode bmc
-n64: depth 491
-n128: depth 685
-n256: depth 1045
-free_n64: depth 100
-free_n128: depth 64
+n64: depth 585
+n128: depth 794
+n256: depth 1169
+free_n64: depth 115
+free_n128: depth 78
 
 [engines]
 abc bmc3
 
 [script]
-n64: read_slang -I. -G FFT_N=64 -G SCRIPTED=1 -G ABORT_CYCLE=130 -G CHECK_CYCLE=489 --top sfu_fft_sched_formal -f files.f
-n128: read_slang -I. -G FFT_N=128 -G SCRIPTED=1 -G ABORT_CYCLE=184 -G CHECK_CYCLE=683 --top sfu_fft_sched_formal -f files.f
-n256: read_slang -I. -G FFT_N=256 -G SCRIPTED=1 -G ABORT_CYCLE=284 -G CHECK_CYCLE=1043 --top sfu_fft_sched_formal -f files.f
+n64: read_slang -I. -G FFT_N=64 -G SCRIPTED=1 -G ABORT_CYCLE=146 -G CHECK_CYCLE=583 --top sfu_fft_sched_formal -f files.f
+n128: read_slang -I. -G FFT_N=128 -G SCRIPTED=1 -G ABORT_CYCLE=203 -G CHECK_CYCLE=792 --top sfu_fft_sched_formal -f files.f
+n256: read_slang -I. -G FFT_N=256 -G SCRIPTED=1 -G ABORT_CYCLE=306 -G CHECK_CYCLE=1167 --top sfu_fft_sched_formal -f files.f
 free_n64: read_slang -I. -G FFT_N=64 --top sfu_fft_sched_formal -f files.f
 free_n128: read_slang -I. -G FFT_N=128 --top sfu_fft_sched_formal -f files.f
 prep -top sfu_fft_sched_formal

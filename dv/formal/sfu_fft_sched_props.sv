@@ -19,9 +19,9 @@ module sfu_fft_sched_props #(
     input logic [$clog2(FFT_N)-5:0] fft_group_s0,
     input logic fft_acc_rd_en,
     input logic [16*($clog2(FFT_N)-4)-1:0] fft_acc_rd_addr,
-    input logic [15:0] bank_wr_en_s7,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s7,
-    input logic [4:0] fft_wr_pass_s6
+    input logic [15:0] bank_wr_en_s10,
+    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s10,
+    input logic [4:0] fft_wr_pass_s9
 );
 
   `include "sfu_defs.vh"
@@ -37,7 +37,7 @@ module sfu_fft_sched_props #(
   localparam [PASS_W-1:0] PASS_LAST_SPEC = LOG2N - 1;
 
   // run length from start to done
-  localparam integer GAP = (FFT_LAT + 1 > FFT_N / 32) ? FFT_LAT + 1 - FFT_N / 32 : 0;
+  localparam integer GAP = fft_pass_idle(FFT_N);
   localparam integer FRAME_CYCLES = (2 * LOG2N + 2) * GROUPS + 2 * LOG2N * GAP + FFT_LAT + 2;
   localparam integer SPEC_CYCLES = LOG2N * GROUPS + (LOG2N - 1) * GAP + FFT_LAT + 2;
   localparam COUNT_W = 12;
@@ -60,7 +60,7 @@ module sfu_fft_sched_props #(
   end
 
   // events of the watched point
-  logic [PASS_W-1:0] wr_pass_s7;
+  logic [PASS_W-1:0] wr_pass_s10;
   logic [BANK_AW-1:0] rd_addr;
   logic [BANK_AW-1:0] acc_addr;
   logic [BANK_AW-1:0] wr_addr;
@@ -78,7 +78,7 @@ module sfu_fft_sched_props #(
       if (watch_bank == 4'(b)) begin
         rd_addr  = bank_rd_addr_s0[b*BANK_AW+:BANK_AW];
         acc_addr = fft_acc_rd_addr[b*BANK_AW+:BANK_AW];
-        wr_addr  = bank_wr_addr_s7[b*BANK_AW+:BANK_AW];
+        wr_addr  = bank_wr_addr_s10[b*BANK_AW+:BANK_AW];
       end
     end
   end
@@ -87,7 +87,7 @@ module sfu_fft_sched_props #(
   assign input_read = (fft_acc_rd_en && acc_addr == watch_addr) ||
       (fft_from_code_s0 && fft_group_s0 == watch_point[GROUP_W-1:0]);
   assign point_read = bank_read || input_read;
-  assign point_write = bank_wr_en_s7[watch_bank] && wr_addr == watch_addr;
+  assign point_write = bank_wr_en_s10[watch_bank] && wr_addr == watch_addr;
 
   // last event of the run on the watched point
   logic run_active;
@@ -100,7 +100,7 @@ module sfu_fft_sched_props #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_pass_s7 <= '0;
+      wr_pass_s10 <= '0;
       run_active <= 1'b0;
       run_spec <= 1'b0;
       run_count <= '0;
@@ -111,7 +111,7 @@ module sfu_fft_sched_props #(
     end else begin
       if (point_read) since_read <= 4'd1;
       else if (since_read != 4'hf) since_read <= since_read + 4'd1;
-      wr_pass_s7 <= fft_wr_pass_s6;
+      wr_pass_s10 <= fft_wr_pass_s9;
       if (fft_frame_start || fft_spec_start) begin
         run_active <= 1'b1;
         run_spec <= fft_spec_start;
@@ -123,7 +123,7 @@ module sfu_fft_sched_props #(
         if (point_write) begin
           seen <= 1'b1;
           seen_write <= 1'b1;
-          seen_pass <= wr_pass_s7;
+          seen_pass <= wr_pass_s10;
         end else if (point_read) begin
           seen <= 1'b1;
           seen_write <= 1'b0;
@@ -148,7 +148,7 @@ module sfu_fft_sched_props #(
     read_ok = run_active && !(bank_read && input_read);
     if (fft_rd_pass_s0 == '0) read_ok = read_ok && input_read && !seen;
     else read_ok = read_ok && bank_read && seen && seen_write && seen_pass == fft_rd_pass_s0 - 1'b1;
-    write_ok = run_active && seen && !seen_write && seen_pass == wr_pass_s7 &&
+    write_ok = run_active && seen && !seen_write && seen_pass == wr_pass_s10 &&
         since_read == 4'(FFT_LAT);
     complete_ok = run_active && seen && seen_write && seen_pass == last_pass &&
         run_count == run_cycles;
@@ -163,8 +163,8 @@ module sfu_fft_sched_props #(
       a_run_length : assert (length_ok);
       if (fft_seq_busy && fft_mult_s0 && (|bank_rd_en_s0))
         a_mult_read_half : assert ($countones(bank_rd_en_s0) == 8);
-      if ((|bank_wr_en_s7) && wr_pass_s7 == PASS_MULT)
-        a_mult_write_half : assert ($countones(bank_wr_en_s7) == 8);
+      if ((|bank_wr_en_s10) && wr_pass_s10 == PASS_MULT)
+        a_mult_write_half : assert ($countones(bank_wr_en_s10) == 8);
     end
   end
 
@@ -188,7 +188,7 @@ bind sfu_fft sfu_fft_sched_props #(
     .fft_group_s0(fft_group_s0),
     .fft_acc_rd_en(fft_acc_rd_en),
     .fft_acc_rd_addr(fft_acc_rd_addr),
-    .bank_wr_en_s7(bank_wr_en_s7),
-    .bank_wr_addr_s7(bank_wr_addr_s7),
-    .fft_wr_pass_s6(fft_wr_pass_s6)
+    .bank_wr_en_s10(bank_wr_en_s10),
+    .bank_wr_addr_s10(bank_wr_addr_s10),
+    .fft_wr_pass_s9(fft_wr_pass_s9)
 );

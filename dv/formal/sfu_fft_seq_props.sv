@@ -71,12 +71,12 @@ module sfu_fft_seq_props #(
       .fft_spec_cap_s0(spec_cap),
       .fft_group_s0(group),
       .fft_tw_exp_s0(tw_exp),
-      .fft_wr_en_s6(wr_en),
-      .fft_wr_addr_s6(wr_addr),
-      .fft_wr_rot_s6(wr_rot),
-      .fft_wr_xor_s6(wr_xor),
-      .fft_wr_pass_s6(wr_pass),
-      .fft_wr_frame_s6(wr_frame)
+      .fft_wr_en_s9(wr_en),
+      .fft_wr_addr_s9(wr_addr),
+      .fft_wr_rot_s9(wr_rot),
+      .fft_wr_xor_s9(wr_xor),
+      .fft_wr_pass_s9(wr_pass),
+      .fft_wr_frame_s9(wr_frame)
   );
 
   // point held by a bank at an address

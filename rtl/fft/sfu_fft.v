@@ -53,7 +53,6 @@ module sfu_fft #(
   localparam ROM_SHIFT = FFT_ROM_LOG2N - LOG2N;
   localparam SHIFT_W = 5;
   localparam SPEC_WORD_W = 2 * FFT_SPEC_W;
-  localparam TW_SET_W = 4 * FFT_TW_W;
   localparam [CIR_W-1:0] CODE_ONE = 1 << FFT_IN_TOP;
   localparam [SHIFT_W-1:0] IN_TOP = FFT_IN_TOP;
   localparam integer ACC_TOP_VALUE = ACC_WIDTH - 1;
@@ -150,7 +149,7 @@ module sfu_fft #(
   // the pass numbers serve the bound checker
   // verilator lint_off UNUSEDSIGNAL
   wire [FFT_PASS_W-1:0] fft_rd_pass_s0;
-  wire [FFT_PASS_W-1:0] fft_wr_pass_s6;
+  wire [FFT_PASS_W-1:0] fft_wr_pass_s9;
   // verilator lint_on UNUSEDSIGNAL
   wire fft_from_acc_s0;
   wire fft_from_code_s0;
@@ -162,11 +161,11 @@ module sfu_fft #(
   wire fft_spec_cap_s0;
   wire [GROUP_W-1:0] fft_group_s0;
   wire [FFT_BFLY*TW_EXP_W-1:0] fft_tw_exp_s0;
-  wire [BANKS-1:0] fft_wr_en_s6;
-  wire [BANKS*BANK_AW-1:0] fft_wr_addr_s6;
-  wire [1:0] fft_wr_rot_s6;
-  wire [BANK_SEL_W-1:0] fft_wr_xor_s6;
-  wire fft_wr_frame_s6;
+  wire [BANKS-1:0] fft_wr_en_s9;
+  wire [BANKS*BANK_AW-1:0] fft_wr_addr_s9;
+  wire [1:0] fft_wr_rot_s9;
+  wire [BANK_SEL_W-1:0] fft_wr_xor_s9;
+  wire fft_wr_frame_s9;
 
   sfu_fft_seq #(
       .FFT_N(FFT_N),
@@ -194,12 +193,12 @@ module sfu_fft #(
       .fft_spec_cap_s0(fft_spec_cap_s0),
       .fft_group_s0(fft_group_s0),
       .fft_tw_exp_s0(fft_tw_exp_s0),
-      .fft_wr_en_s6(fft_wr_en_s6),
-      .fft_wr_addr_s6(fft_wr_addr_s6),
-      .fft_wr_rot_s6(fft_wr_rot_s6),
-      .fft_wr_xor_s6(fft_wr_xor_s6),
-      .fft_wr_pass_s6(fft_wr_pass_s6),
-      .fft_wr_frame_s6(fft_wr_frame_s6)
+      .fft_wr_en_s9(fft_wr_en_s9),
+      .fft_wr_addr_s9(fft_wr_addr_s9),
+      .fft_wr_rot_s9(fft_wr_rot_s9),
+      .fft_wr_xor_s9(fft_wr_xor_s9),
+      .fft_wr_pass_s9(fft_wr_pass_s9),
+      .fft_wr_frame_s9(fft_wr_frame_s9)
   );
 
   // accumulator port
@@ -216,9 +215,9 @@ module sfu_fft #(
   wire [BANKS-1:0] bank_rd_en_s0;
   wire [BANKS*BANK_AW-1:0] bank_rd_addr_s0;
   wire [BANKS*CIR_WORD_W-1:0] bank_rd_data_s1;
-  reg [BANKS-1:0] bank_wr_en_s7;
-  reg [BANKS*BANK_AW-1:0] bank_wr_addr_s7;
-  reg [BANKS*CIR_WORD_W-1:0] bank_wr_data_s7;
+  reg [BANKS-1:0] bank_wr_en_s10;
+  reg [BANKS*BANK_AW-1:0] bank_wr_addr_s10;
+  reg [BANKS*CIR_WORD_W-1:0] bank_wr_data_s10;
 
   assign bank_rd_en_s0 = fft_seq_busy ?
       (fft_rd_en_s0 & {BANKS{!fft_from_acc_s0 && !fft_from_code_s0}}) : {BANKS{cir_rd_en}};
@@ -235,9 +234,9 @@ module sfu_fft #(
           .rd_en(bank_rd_en_s0[bank]),
           .rd_addr(bank_rd_addr_s0[bank*BANK_AW+:BANK_AW]),
           .rd_data(bank_rd_data_s1[bank*CIR_WORD_W+:CIR_WORD_W]),
-          .wr_en(bank_wr_en_s7[bank]),
-          .wr_addr(bank_wr_addr_s7[bank*BANK_AW+:BANK_AW]),
-          .wr_data(bank_wr_data_s7[bank*CIR_WORD_W+:CIR_WORD_W])
+          .wr_en(bank_wr_en_s10[bank]),
+          .wr_addr(bank_wr_addr_s10[bank*BANK_AW+:BANK_AW]),
+          .wr_data(bank_wr_data_s10[bank*CIR_WORD_W+:CIR_WORD_W])
       );
     end
   endgenerate
@@ -334,26 +333,16 @@ module sfu_fft #(
   end
 
   reg [BANKS*CIR_WORD_W-1:0] lane_data_s2;
-  reg [FFT_BFLY*CIR_WORD_W-1:0] lane_b_copy_s2;
   always @(posedge clk) begin
     lane_data_s2 <= fft_from_code_s1 ? code_data_s1 : xbar_rd_out_s1;
-  end
-
-  // The butterflies' products with the low twiddle half take this copy of
-  // the upper operands. The attribute keeps synthesis from merging it with
-  // the lane registers.
-  (* keep *)
-  always @(posedge clk) begin
-    lane_b_copy_s2 <= fft_from_code_s1 ? code_data_s1[FFT_BFLY*CIR_WORD_W+:FFT_BFLY*CIR_WORD_W] :
-        xbar_rd_out_s1[FFT_BFLY*CIR_WORD_W+:FFT_BFLY*CIR_WORD_W];
   end
 
   assign cir_rd_data = lane_data_s2;
 
   // twiddles from the quarter-wave table, or the conjugate spectrum
-  // Each twiddle is also held negated for the butterfly's b_im products,
-  // which halves the load on every twiddle register. The spectrum parts stay
-  // below 2^16 in magnitude, so their negation cannot wrap.
+  // Each twiddle is also held negated for the butterfly's b_im products. The
+  // spectrum parts stay below 2^16 in magnitude, so their negation cannot
+  // wrap.
   wire [FFT_SPEC_BANKS*SPEC_WORD_W-1:0] spec_rd_data_s1;
   wire [FFT_BFLY*2*FFT_ROM_VALUE_W-1:0] rom_value_s1;
   reg [FFT_BFLY-1:0] rom_quadrant_s1;
@@ -361,7 +350,6 @@ module sfu_fft #(
   reg [FFT_BFLY*FFT_TW_W-1:0] tw_im_s2;
   reg [FFT_BFLY*FFT_TW_W-1:0] tw_re_neg_s2;
   reg [FFT_BFLY*FFT_TW_W-1:0] tw_im_neg_s2;
-  reg [FFT_BFLY*TW_SET_W-1:0] tw_copy_s2;
 
   genvar i;
   generate
@@ -403,14 +391,6 @@ module sfu_fft #(
         tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_re_neg_s1;
         tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_im_neg_s1;
       end
-
-      // The butterfly's products with the low data half take this copy.
-      // The attribute keeps synthesis from merging it with the registers
-      // above.
-      (* keep *)
-      always @(posedge clk) begin
-        tw_copy_s2[i*TW_SET_W+:TW_SET_W] <= {tw_im_neg_s1, tw_re_neg_s1, tw_im_s1, tw_re_s1};
-      end
     end
   endgenerate
 
@@ -428,8 +408,8 @@ module sfu_fft #(
     end
   end
 
-  wire [BANKS*CIR_WORD_W-1:0] lane_out_s6;
-  wire [FFT_BFLY-1:0] bfly_sat_s6;
+  wire [BANKS*CIR_WORD_W-1:0] lane_out_s9;
+  wire [FFT_BFLY-1:0] bfly_sat_s9;
 
   generate
     for (i = 0; i < FFT_BFLY; i = i + 1) begin : g_bfly
@@ -438,53 +418,51 @@ module sfu_fft #(
           .rst_n(rst_n),
           .fft_a_s2(lane_data_s2[i*CIR_WORD_W+:CIR_WORD_W]),
           .fft_b_s2(lane_data_s2[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
-          .fft_b_copy_s2(lane_b_copy_s2[i*CIR_WORD_W+:CIR_WORD_W]),
           .fft_tw_re_s2(tw_re_s2[i*FFT_TW_W+:FFT_TW_W]),
           .fft_tw_im_s2(tw_im_s2[i*FFT_TW_W+:FFT_TW_W]),
           .fft_tw_re_neg_s2(tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
           .fft_tw_im_neg_s2(tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
-          .fft_tw_copy_s2(tw_copy_s2[i*TW_SET_W+:TW_SET_W]),
           .fft_halve_s2(fft_halve_s2),
           .fft_mult_s2(fft_mult_s2),
-          .fft_lo_s6(lane_out_s6[i*CIR_WORD_W+:CIR_WORD_W]),
-          .fft_hi_s6(lane_out_s6[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
-          .fft_sat_s6(bfly_sat_s6[i])
+          .fft_lo_s9(lane_out_s9[i*CIR_WORD_W+:CIR_WORD_W]),
+          .fft_hi_s9(lane_out_s9[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
+          .fft_sat_s9(bfly_sat_s9[i])
       );
     end
   endgenerate
 
   // write crossbar and bank write
-  wire [BANKS*CIR_WORD_W-1:0] xbar_wr_out_s6;
+  wire [BANKS*CIR_WORD_W-1:0] xbar_wr_out_s9;
 
   sfu_fft_xbar #(
       .WIDTH(CIR_WORD_W),
       .TO_BANKS(1)
   ) u_xbar_wr (
-      .xbar_in (lane_out_s6),
-      .xbar_rot(fft_wr_rot_s6),
-      .xbar_xor(fft_wr_xor_s6),
-      .xbar_out(xbar_wr_out_s6)
+      .xbar_in (lane_out_s9),
+      .xbar_rot(fft_wr_rot_s9),
+      .xbar_xor(fft_wr_xor_s9),
+      .xbar_out(xbar_wr_out_s9)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_wr_en_s7   <= {BANKS{1'b0}};
-      bank_wr_addr_s7 <= {BANKS * BANK_AW{1'b0}};
+      bank_wr_en_s10   <= {BANKS{1'b0}};
+      bank_wr_addr_s10 <= {BANKS * BANK_AW{1'b0}};
     end else begin
-      bank_wr_en_s7   <= fft_wr_en_s6 & {BANKS{!fft_abort}};
-      bank_wr_addr_s7 <= fft_wr_addr_s6;
+      bank_wr_en_s10   <= fft_wr_en_s9 & {BANKS{!fft_abort}};
+      bank_wr_addr_s10 <= fft_wr_addr_s9;
     end
   end
 
   always @(posedge clk) begin
-    bank_wr_data_s7 <= xbar_wr_out_s6;
+    bank_wr_data_s10 <= xbar_wr_out_s9;
   end
 
   // sticky saturation of the frame
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fft_cir_sat <= 1'b0;
     else if (fft_frame_start) fft_cir_sat <= 1'b0;
-    else if ((|fft_wr_en_s6) && fft_wr_frame_s6 && (|bfly_sat_s6)) fft_cir_sat <= 1'b1;
+    else if ((|fft_wr_en_s9) && fft_wr_frame_s9 && (|bfly_sat_s9)) fft_cir_sat <= 1'b1;
   end
 
   // spectrum capture, butterflies 0, 2, 4 and 6 hold points 16c + 4j of the
@@ -502,11 +480,11 @@ module sfu_fft #(
     end
   end
 
-  wire [FFT_SPEC_BANKS*CIR_WORD_W-1:0] spec_cap_data_s6 = {
-    lane_out_s6[6*CIR_WORD_W+:CIR_WORD_W],
-    lane_out_s6[4*CIR_WORD_W+:CIR_WORD_W],
-    lane_out_s6[2*CIR_WORD_W+:CIR_WORD_W],
-    lane_out_s6[0+:CIR_WORD_W]
+  wire [FFT_SPEC_BANKS*CIR_WORD_W-1:0] spec_cap_data_s9 = {
+    lane_out_s9[6*CIR_WORD_W+:CIR_WORD_W],
+    lane_out_s9[4*CIR_WORD_W+:CIR_WORD_W],
+    lane_out_s9[2*CIR_WORD_W+:CIR_WORD_W],
+    lane_out_s9[0+:CIR_WORD_W]
   };
 
   sfu_fft_spectrum #(
@@ -515,9 +493,9 @@ module sfu_fft #(
   ) u_spectrum (
       .clk(clk),
       .rst_n(rst_n),
-      .spec_cap_s6(spec_cap_dly[DELAY_W-1]),
-      .spec_cap_group_s6(spec_group_dly[(DELAY_W-1)*GROUP_W+:GROUP_W]),
-      .spec_cap_data_s6(spec_cap_data_s6),
+      .spec_cap_s9(spec_cap_dly[DELAY_W-1]),
+      .spec_cap_group_s9(spec_group_dly[(DELAY_W-1)*GROUP_W+:GROUP_W]),
+      .spec_cap_data_s9(spec_cap_data_s9),
       .spec_rd_en_s0(fft_mult_s0 && (|fft_rd_en_s0)),
       .spec_rd_group_s0(fft_group_s0),
       .spec_rd_data_s1(spec_rd_data_s1)

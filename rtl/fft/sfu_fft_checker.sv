@@ -14,10 +14,10 @@ module sfu_fft_checker #(
     input logic [16*($clog2(FFT_N)-4)-1:0] bank_rd_addr_s0,
     input logic [4:0] fft_rd_pass_s0,
     input logic fft_mult_s0,
-    input logic [15:0] bank_wr_en_s7,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s7,
-    input logic [4:0] fft_wr_pass_s6,
-    input logic fft_wr_frame_s6,
+    input logic [15:0] bank_wr_en_s10,
+    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s10,
+    input logic [4:0] fft_wr_pass_s9,
+    input logic fft_wr_frame_s9,
 
     input logic host_code_commit,
     input logic host_rx_reset,
@@ -82,16 +82,16 @@ module sfu_fft_checker #(
   logic rd_group_ok;
   logic wr_group_ok;
   logic acc_group_ok;
-  logic [4:0] wr_pass_s7;
-  logic wr_frame_s7;
+  logic [4:0] wr_pass_s10;
+  logic wr_frame_s10;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_pass_s7  <= '0;
-      wr_frame_s7 <= 1'b0;
+      wr_pass_s10  <= '0;
+      wr_frame_s10 <= 1'b0;
     end else begin
-      wr_pass_s7  <= fft_wr_pass_s6;
-      wr_frame_s7 <= fft_wr_frame_s6;
+      wr_pass_s10  <= fft_wr_pass_s9;
+      wr_frame_s10 <= fft_wr_frame_s9;
     end
   end
 
@@ -99,7 +99,7 @@ module sfu_fft_checker #(
     // CIR reads between runs fetch 16 consecutive points
     rd_group_ok = group_ok(bank_rd_en_s0, bank_rd_addr_s0,
                            fft_seq_busy ? window_base(int'(fft_rd_pass_s0)) : 0);
-    wr_group_ok = group_ok(bank_wr_en_s7, bank_wr_addr_s7, window_base(int'(wr_pass_s7)));
+    wr_group_ok = group_ok(bank_wr_en_s10, bank_wr_addr_s10, window_base(int'(wr_pass_s10)));
     acc_group_ok = group_ok(16'hffff, fft_acc_rd_addr, window_base(0));
   end
 
@@ -115,10 +115,10 @@ module sfu_fft_checker #(
     write_order_ok = 1'b1;
     for (int b = 0; b < BANKS; b++) begin
       automatic int rd_n = bank_index(b, int'(bank_rd_addr_s0[b*BANK_AW+:BANK_AW]));
-      automatic int wr_n = bank_index(b, int'(bank_wr_addr_s7[b*BANK_AW+:BANK_AW]));
+      automatic int wr_n = bank_index(b, int'(bank_wr_addr_s10[b*BANK_AW+:BANK_AW]));
       if (fft_seq_busy && bank_rd_en_s0[b] && written_pass[rd_n] != int'(fft_rd_pass_s0) - 1)
         read_order_ok = 1'b0;
-      if (bank_wr_en_s7[b] && written_pass[wr_n] != int'(wr_pass_s7) - 1) write_order_ok = 1'b0;
+      if (bank_wr_en_s10[b] && written_pass[wr_n] != int'(wr_pass_s10) - 1) write_order_ok = 1'b0;
     end
     run_complete_ok = 1'b1;
     for (int n = 0; n < FFT_N; n++) if (written_pass[n] != run_last_pass) run_complete_ok = 1'b0;
@@ -130,8 +130,8 @@ module sfu_fft_checker #(
       run_last_pass <= fft_frame_start ? 2 * LOG2N : LOG2N - 1;
     end else begin
       for (int b = 0; b < BANKS; b++)
-      if (bank_wr_en_s7[b])
-        written_pass[bank_index(b, int'(bank_wr_addr_s7[b*BANK_AW+:BANK_AW]))] <= int'(wr_pass_s7);
+      if (bank_wr_en_s10[b])
+        written_pass[bank_index(b, int'(bank_wr_addr_s10[b*BANK_AW+:BANK_AW]))] <= int'(wr_pass_s10);
     end
   end
 
@@ -140,7 +140,7 @@ module sfu_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) (|bank_rd_en_s0) |-> rd_group_ok)
   else $error("read banks do not form one window group");
   a_write_group :
-  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s7) |-> wr_group_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s10) |-> wr_group_ok)
   else $error("write banks do not form one window group");
   a_acc_group :
   assert property (@(posedge clk) disable iff (!rst_n) fft_acc_rd_en |-> acc_group_ok)
@@ -183,7 +183,7 @@ module sfu_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) host_rx_reset && fft_busy |=> !fft_busy)
   else $error("receive reset left the engine busy");
   a_frame_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s7) && wr_frame_s7 |-> fft_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s10) && wr_frame_s10 |-> fft_busy)
   else $error("frame write outside a frame");
 
   // verilator lint_on UNUSEDSIGNAL
@@ -204,10 +204,10 @@ bind sfu_fft sfu_fft_checker #(
     .bank_rd_addr_s0(bank_rd_addr_s0),
     .fft_rd_pass_s0(fft_rd_pass_s0),
     .fft_mult_s0(fft_mult_s0),
-    .bank_wr_en_s7(bank_wr_en_s7),
-    .bank_wr_addr_s7(bank_wr_addr_s7),
-    .fft_wr_pass_s6(fft_wr_pass_s6),
-    .fft_wr_frame_s6(fft_wr_frame_s6),
+    .bank_wr_en_s10(bank_wr_en_s10),
+    .bank_wr_addr_s10(bank_wr_addr_s10),
+    .fft_wr_pass_s9(fft_wr_pass_s9),
+    .fft_wr_frame_s9(fft_wr_frame_s9),
     .host_code_commit(host_code_commit),
     .host_rx_reset(host_rx_reset),
     .acq_acc_ready(acq_acc_ready),

@@ -19,9 +19,9 @@ module sfu_fft_sched_checker #(
     input logic [$clog2(FFT_N)-5:0] fft_group_s0,
     input logic fft_acc_rd_en,
     input logic [16*($clog2(FFT_N)-4)-1:0] fft_acc_rd_addr,
-    input logic [15:0] bank_wr_en_s7,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s7,
-    input logic [4:0] fft_wr_pass_s6
+    input logic [15:0] bank_wr_en_s10,
+    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s10,
+    input logic [4:0] fft_wr_pass_s9
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -37,7 +37,7 @@ module sfu_fft_sched_checker #(
   localparam PASS_LAST_SPEC = LOG2N - 1;
 
   // start to done, with the idle cycles between passes
-  localparam integer GAP = (FFT_LAT + 1 > FFT_N / 32) ? FFT_LAT + 1 - FFT_N / 32 : 0;
+  localparam integer GAP = fft_pass_idle(FFT_N);
   localparam integer FRAME_CYCLES = (2 * LOG2N + 2) * GROUPS + 2 * LOG2N * GAP + FFT_LAT + 2;
   localparam integer SPEC_CYCLES = LOG2N * GROUPS + (LOG2N - 1) * GAP + FFT_LAT + 2;
 
@@ -65,7 +65,7 @@ module sfu_fft_sched_checker #(
   bit run_active;
   bit run_spec;
   int run_count;
-  int wr_pass_s7;
+  int wr_pass_s10;
 
   // points read and written in this cycle, one slot per bank
   int bank_point[BANKS];
@@ -79,7 +79,7 @@ module sfu_fft_sched_checker #(
       bank_point[b] = bank_index(b, int'(bank_rd_addr_s0[b*BANK_AW+:BANK_AW]));
       input_point[b] = fft_from_code_s0 ? (b << (LOG2N - 4)) | int'(fft_group_s0) :
           bank_index(b, int'(fft_acc_rd_addr[b*BANK_AW+:BANK_AW]));
-      write_point[b] = bank_index(b, int'(bank_wr_addr_s7[b*BANK_AW+:BANK_AW]));
+      write_point[b] = bank_index(b, int'(bank_wr_addr_s10[b*BANK_AW+:BANK_AW]));
     end
     bank_read  = fft_seq_busy && (|bank_rd_en_s0);
     input_read = fft_acc_rd_en || fft_from_code_s0;
@@ -113,7 +113,7 @@ module sfu_fft_sched_checker #(
     write_ok = run_active;
     for (int b = 0; b < BANKS; b++) begin
       automatic int n = write_point[b];
-      if (bank_wr_en_s7[b] && (!seen[n] || seen_write[n] || seen_pass[n] != wr_pass_s7 ||
+      if (bank_wr_en_s10[b] && (!seen[n] || seen_write[n] || seen_pass[n] != wr_pass_s10 ||
                                cycle - read_cycle[n] != FFT_LAT))
         write_ok = 1'b0;
     end
@@ -129,11 +129,11 @@ module sfu_fft_sched_checker #(
       run_active <= 1'b0;
       run_spec <= 1'b0;
       run_count <= 0;
-      wr_pass_s7 <= 0;
+      wr_pass_s10 <= 0;
       cycle <= 0;
     end else begin
       cycle <= cycle + 1;
-      wr_pass_s7 <= int'(fft_wr_pass_s6);
+      wr_pass_s10 <= int'(fft_wr_pass_s9);
       if (fft_frame_start || fft_spec_start) begin
         run_active <= 1'b1;
         run_spec   <= fft_spec_start;
@@ -152,10 +152,10 @@ module sfu_fft_sched_checker #(
           end
         end
         for (int b = 0; b < BANKS; b++) begin
-          if (bank_wr_en_s7[b]) begin
+          if (bank_wr_en_s10[b]) begin
             seen[write_point[b]] <= 1'b1;
             seen_write[write_point[b]] <= 1'b1;
-            seen_pass[write_point[b]] <= wr_pass_s7;
+            seen_pass[write_point[b]] <= wr_pass_s10;
           end
         end
       end
@@ -167,7 +167,7 @@ module sfu_fft_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) bank_read || input_read |-> read_ok)
   else $error("a point is read twice in a pass or before the previous pass wrote it");
   a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s7) |-> write_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s10) |-> write_ok)
   else $error("a point is written twice in a pass, or not in place after its own read");
   a_run_complete :
   assert property (@(posedge clk) disable iff (!rst_n) fft_seq_done |-> complete_ok)
@@ -185,8 +185,8 @@ module sfu_fft_sched_checker #(
   else $error("multiply pass reads other than eight banks");
   a_mult_write_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|bank_wr_en_s7) && wr_pass_s7 == PASS_MULT |-> $countones(
-      bank_wr_en_s7
+      (|bank_wr_en_s10) && wr_pass_s10 == PASS_MULT |-> $countones(
+      bank_wr_en_s10
   ) == 8)
   else $error("multiply pass writes other than eight banks");
 
@@ -213,7 +213,7 @@ bind sfu_fft sfu_fft_sched_checker #(
     .fft_group_s0(fft_group_s0),
     .fft_acc_rd_en(fft_acc_rd_en),
     .fft_acc_rd_addr(fft_acc_rd_addr),
-    .bank_wr_en_s7(bank_wr_en_s7),
-    .bank_wr_addr_s7(bank_wr_addr_s7),
-    .fft_wr_pass_s6(fft_wr_pass_s6)
+    .bank_wr_en_s10(bank_wr_en_s10),
+    .bank_wr_addr_s10(bank_wr_addr_s10),
+    .fft_wr_pass_s9(fft_wr_pass_s9)
 );

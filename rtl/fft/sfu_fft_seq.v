@@ -36,12 +36,12 @@ module sfu_fft_seq #(
     output reg [8*($clog2(FFT_N)-1)-1:0] fft_tw_exp_s0,
 
     // write side, one cycle ahead of the bank write
-    output reg [15:0] fft_wr_en_s6,
-    output reg [16*($clog2(FFT_N)-4)-1:0] fft_wr_addr_s6,
-    output reg [1:0] fft_wr_rot_s6,
-    output reg [3:0] fft_wr_xor_s6,
-    output reg [4:0] fft_wr_pass_s6,
-    output reg fft_wr_frame_s6
+    output reg [15:0] fft_wr_en_s9,
+    output reg [16*($clog2(FFT_N)-4)-1:0] fft_wr_addr_s9,
+    output reg [1:0] fft_wr_rot_s9,
+    output reg [3:0] fft_wr_xor_s9,
+    output reg [4:0] fft_wr_pass_s9,
+    output reg fft_wr_frame_s9
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -65,10 +65,8 @@ module sfu_fft_seq #(
   localparam [BANKS-1:0] UPPER_BANKS = 16'hff00;
   localparam [BANK_SEL_W-1:0] TOP_BANK_BIT = 4'b1000;
 
-  // Idle cycles between passes. A group reads points that the previous pass
-  // wrote up to FFT_N/32 groups later, so short transforms must wait for the
-  // butterfly pipeline to drain that far.
-  localparam integer GAP = (FFT_LAT + 1 > FFT_N / 32) ? FFT_LAT + 1 - FFT_N / 32 : 0;
+  // idle cycles between passes
+  localparam integer GAP = fft_pass_idle(FFT_N);
   localparam GAP_W = 4;
   localparam [GAP_W-1:0] GAP_CYCLES = GAP[GAP_W-1:0];
 
@@ -338,34 +336,34 @@ module sfu_fft_seq #(
   wire wr_mult = (wr_pass == PASS_MULT);
 
   // write side
-  reg seq_last_s6;
-  reg seq_last_s7;
+  reg seq_last_s9;
+  reg seq_last_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fft_wr_en_s6    <= {BANKS{1'b0}};
-      fft_wr_addr_s6  <= {BANKS * BANK_AW{1'b0}};
-      fft_wr_rot_s6   <= 2'd0;
-      fft_wr_xor_s6   <= {BANK_SEL_W{1'b0}};
-      fft_wr_pass_s6  <= {FFT_PASS_W{1'b0}};
-      fft_wr_frame_s6 <= 1'b0;
-      seq_last_s6     <= 1'b0;
-      seq_last_s7     <= 1'b0;
+      fft_wr_en_s9    <= {BANKS{1'b0}};
+      fft_wr_addr_s9  <= {BANKS * BANK_AW{1'b0}};
+      fft_wr_rot_s9   <= 2'd0;
+      fft_wr_xor_s9   <= {BANK_SEL_W{1'b0}};
+      fft_wr_pass_s9  <= {FFT_PASS_W{1'b0}};
+      fft_wr_frame_s9 <= 1'b0;
+      seq_last_s9     <= 1'b0;
+      seq_last_s10     <= 1'b0;
       fft_seq_done    <= 1'b0;
       fft_seq_busy    <= 1'b0;
     end else begin
-      fft_wr_en_s6 <= (wr_valid && !fft_abort) ? (wr_mult ? wr_half_banks : {BANKS{1'b1}}) :
+      fft_wr_en_s9 <= (wr_valid && !fft_abort) ? (wr_mult ? wr_half_banks : {BANKS{1'b1}}) :
           {BANKS{1'b0}};
-      fft_wr_addr_s6 <= bank_addr(wr_index, wr_base, wr_xor);
-      fft_wr_rot_s6 <= wr_bit[1:0] + 2'd1;
-      fft_wr_xor_s6 <= wr_xor ^ ((wr_mult && !wr_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
-      fft_wr_pass_s6 <= wr_pass;
-      fft_wr_frame_s6 <= !dly_spec[WR_DELAY-1];
-      seq_last_s6 <= dly_last[WR_DELAY-1] && !fft_abort;
-      seq_last_s7 <= seq_last_s6 && !fft_abort;
-      fft_seq_done <= seq_last_s7 && !fft_abort;
+      fft_wr_addr_s9 <= bank_addr(wr_index, wr_base, wr_xor);
+      fft_wr_rot_s9 <= wr_bit[1:0] + 2'd1;
+      fft_wr_xor_s9 <= wr_xor ^ ((wr_mult && !wr_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
+      fft_wr_pass_s9 <= wr_pass;
+      fft_wr_frame_s9 <= !dly_spec[WR_DELAY-1];
+      seq_last_s9 <= dly_last[WR_DELAY-1] && !fft_abort;
+      seq_last_s10 <= seq_last_s9 && !fft_abort;
+      fft_seq_done <= seq_last_s10 && !fft_abort;
       if (fft_frame_start || fft_spec_start) fft_seq_busy <= 1'b1;
-      else if (fft_abort || seq_last_s7) fft_seq_busy <= 1'b0;
+      else if (fft_abort || seq_last_s10) fft_seq_busy <= 1'b0;
     end
   end
 

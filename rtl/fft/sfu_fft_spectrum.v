@@ -8,9 +8,9 @@ module sfu_fft_spectrum #(
     input wire rst_n,
 
     // capture from the butterflies, four values of one group
-    input wire spec_cap_s6,
-    input wire [$clog2(FFT_N)-5:0] spec_cap_group_s6,
-    input wire [4*48-1:0] spec_cap_data_s6,
+    input wire spec_cap_s9,
+    input wire [$clog2(FFT_N)-5:0] spec_cap_group_s9,
+    input wire [4*48-1:0] spec_cap_data_s9,
 
     // table read, data the cycle after
     input wire spec_rd_en_s0,
@@ -40,29 +40,29 @@ module sfu_fft_spectrum #(
     end
   endfunction
 
-  reg spec_wr_en_s7;
-  reg [GROUP_W-1:0] spec_wr_group_s7;
-  reg [FFT_SPEC_BANKS*SPEC_WORD_W-1:0] spec_wr_data_s7;
+  reg spec_wr_en_s10;
+  reg [GROUP_W-1:0] spec_wr_group_s10;
+  reg [FFT_SPEC_BANKS*SPEC_WORD_W-1:0] spec_wr_data_s10;
 
   integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spec_wr_en_s7 <= 1'b0;
-      spec_wr_group_s7 <= {GROUP_W{1'b0}};
+      spec_wr_en_s10 <= 1'b0;
+      spec_wr_group_s10 <= {GROUP_W{1'b0}};
     end else begin
-      spec_wr_en_s7 <= spec_cap_s6;
-      spec_wr_group_s7 <= spec_cap_group_s6;
+      spec_wr_en_s10 <= spec_cap_s9;
+      spec_wr_group_s10 <= spec_cap_group_s9;
     end
   end
 
   always @(posedge clk) begin
     for (k = 0; k < FFT_SPEC_BANKS; k = k + 1) begin
-      spec_wr_data_s7[k*SPEC_WORD_W+:FFT_SPEC_W] <= spec_round(
-          spec_cap_data_s6[k*CIR_WORD_W+:CIR_W]
+      spec_wr_data_s10[k*SPEC_WORD_W+:FFT_SPEC_W] <= spec_round(
+          spec_cap_data_s9[k*CIR_WORD_W+:CIR_W]
       );
-      spec_wr_data_s7[k*SPEC_WORD_W+FFT_SPEC_W+:FFT_SPEC_W] <= spec_round(
-          spec_cap_data_s6[k*CIR_WORD_W+CIR_W+:CIR_W]
+      spec_wr_data_s10[k*SPEC_WORD_W+FFT_SPEC_W+:FFT_SPEC_W] <= spec_round(
+          spec_cap_data_s9[k*CIR_WORD_W+CIR_W+:CIR_W]
       );
     end
   end
@@ -81,9 +81,9 @@ module sfu_fft_spectrum #(
           .rd_en(spec_rd_en_s0),
           .rd_addr(spec_rd_group_s0),
           .rd_data(spec_rd_data_s1[bank*SPEC_WORD_W+:SPEC_WORD_W]),
-          .wr_en(spec_wr_en_s7),
-          .wr_addr(spec_wr_group_s7),
-          .wr_data(spec_wr_data_s7[bank*SPEC_WORD_W+:SPEC_WORD_W])
+          .wr_en(spec_wr_en_s10),
+          .wr_addr(spec_wr_group_s10),
+          .wr_data(spec_wr_data_s10[bank*SPEC_WORD_W+:SPEC_WORD_W])
       );
     end
   endgenerate

@@ -30,11 +30,21 @@ localparam FFT_IN_TOP = 22;
 // butterfly pipeline, in cycles from read issue to write
 localparam FFT_RAM_STAGES = 1;
 localparam FFT_XBAR_STAGES = 1;
-localparam FFT_MUL_STAGES = 3;
-localparam FFT_ADD_STAGES = 1;
+localparam FFT_MUL_STAGES = 5;
+localparam FFT_ADD_STAGES = 2;
 localparam FFT_WR_STAGES = 1;
 localparam FFT_LAT = FFT_RAM_STAGES + FFT_XBAR_STAGES + FFT_MUL_STAGES + FFT_ADD_STAGES +
     FFT_WR_STAGES;
+
+// Idle cycles before every pass after the first. A group reads points that
+// the previous pass handled up to N/32 groups later, so short transforms wait
+// for the pipeline to write them.
+function integer fft_pass_idle;
+  input integer points;
+  begin
+    fft_pass_idle = (FFT_LAT + 1 > points / 32) ? FFT_LAT + 1 - points / 32 : 0;
+  end
+endfunction
 
 // frame control states
 localparam FFT_ST_W = 2;
