@@ -11,16 +11,16 @@ module sfu_fft_sched_props #(
     input logic fft_abort,
     input logic fft_seq_busy,
     input logic fft_seq_done,
-    input logic [15:0] bank_rd_en_s0,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_rd_addr_s0,
+    input logic [15:0] fft_bank_rd_en_s0,
+    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_rd_addr_s0,
     input logic [4:0] fft_rd_pass_s0,
     input logic fft_mult_s0,
     input logic fft_from_code_s0,
     input logic [$clog2(FFT_N)-5:0] fft_group_s0,
     input logic fft_acc_rd_en,
     input logic [16*($clog2(FFT_N)-4)-1:0] fft_acc_rd_addr,
-    input logic [15:0] bank_wr_en_s10,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s10,
+    input logic [15:0] fft_bank_wr_en_s10,
+    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_wr_addr_s10,
     input logic [4:0] fft_wr_pass_s9
 );
 
@@ -76,18 +76,18 @@ module sfu_fft_sched_props #(
     wr_addr  = '0;
     for (int b = 0; b < 16; b++) begin
       if (watch_bank == 4'(b)) begin
-        rd_addr  = bank_rd_addr_s0[b*BANK_AW+:BANK_AW];
+        rd_addr  = fft_bank_rd_addr_s0[b*BANK_AW+:BANK_AW];
         acc_addr = fft_acc_rd_addr[b*BANK_AW+:BANK_AW];
-        wr_addr  = bank_wr_addr_s10[b*BANK_AW+:BANK_AW];
+        wr_addr  = fft_bank_wr_addr_s10[b*BANK_AW+:BANK_AW];
       end
     end
   end
 
-  assign bank_read = fft_seq_busy && bank_rd_en_s0[watch_bank] && rd_addr == watch_addr;
+  assign bank_read = fft_seq_busy && fft_bank_rd_en_s0[watch_bank] && rd_addr == watch_addr;
   assign input_read = (fft_acc_rd_en && acc_addr == watch_addr) ||
       (fft_from_code_s0 && fft_group_s0 == watch_point[GROUP_W-1:0]);
   assign point_read = bank_read || input_read;
-  assign point_write = bank_wr_en_s10[watch_bank] && wr_addr == watch_addr;
+  assign point_write = fft_bank_wr_en_s10[watch_bank] && wr_addr == watch_addr;
 
   // last event of the run on the watched point
   logic run_active;
@@ -161,10 +161,10 @@ module sfu_fft_sched_props #(
       if (point_write) a_write_order : assert (write_ok);
       if (fft_seq_done) a_run_complete : assert (complete_ok);
       a_run_length : assert (length_ok);
-      if (fft_seq_busy && fft_mult_s0 && (|bank_rd_en_s0))
-        a_mult_read_half : assert ($countones(bank_rd_en_s0) == 8);
-      if ((|bank_wr_en_s10) && wr_pass_s10 == PASS_MULT)
-        a_mult_write_half : assert ($countones(bank_wr_en_s10) == 8);
+      if (fft_seq_busy && fft_mult_s0 && (|fft_bank_rd_en_s0))
+        a_mult_read_half : assert ($countones(fft_bank_rd_en_s0) == 8);
+      if ((|fft_bank_wr_en_s10) && wr_pass_s10 == PASS_MULT)
+        a_mult_write_half : assert ($countones(fft_bank_wr_en_s10) == 8);
     end
   end
 
@@ -180,15 +180,15 @@ bind sfu_fft sfu_fft_sched_props #(
     .fft_abort(fft_abort),
     .fft_seq_busy(fft_seq_busy),
     .fft_seq_done(fft_seq_done),
-    .bank_rd_en_s0(bank_rd_en_s0),
-    .bank_rd_addr_s0(bank_rd_addr_s0),
+    .fft_bank_rd_en_s0(fft_bank_rd_en_s0),
+    .fft_bank_rd_addr_s0(fft_bank_rd_addr_s0),
     .fft_rd_pass_s0(fft_rd_pass_s0),
     .fft_mult_s0(fft_mult_s0),
     .fft_from_code_s0(fft_from_code_s0),
     .fft_group_s0(fft_group_s0),
     .fft_acc_rd_en(fft_acc_rd_en),
     .fft_acc_rd_addr(fft_acc_rd_addr),
-    .bank_wr_en_s10(bank_wr_en_s10),
-    .bank_wr_addr_s10(bank_wr_addr_s10),
+    .fft_bank_wr_en_s10(fft_bank_wr_en_s10),
+    .fft_bank_wr_addr_s10(fft_bank_wr_addr_s10),
     .fft_wr_pass_s9(fft_wr_pass_s9)
 );

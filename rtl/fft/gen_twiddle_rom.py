@@ -18,13 +18,22 @@ def main():
         "// Entry k holds {sin, cos} of 2*pi*k/%d in Q1.%d, unsigned." % (1 << LOG2N, FRAC),
         "",
         "module sfu_fft_twiddle_rom (",
-        "    input wire clk,",
-        "    input wire [%d:0] addr," % (ADDR_W - 1),
-        "    output reg [%d:0] value" % (2 * VALUE_W - 1),
+        "    clk,",
+        "    fft_rom_addr_s0,",
+        "    fft_rom_value_s1",
         ");",
         "",
+        "  // verilator lint_off UNUSEDPARAM",
+        '  `include "sfu_defs.vh"',
+        '  `include "sfu_fft.vh"',
+        "  // verilator lint_on UNUSEDPARAM",
+        "",
+        "  input wire clk;",
+        "  input wire [FFT_ROM_AW-1:0] fft_rom_addr_s0;",
+        "  output reg [2*FFT_ROM_VALUE_W-1:0] fft_rom_value_s1;",
+        "",
         "  always @(posedge clk) begin",
-        "    case (addr)",
+        "    case (fft_rom_addr_s0)",
     ]
     for k in range(ENTRIES):
         angle = 2.0 * math.pi * k / (1 << LOG2N)
@@ -32,7 +41,7 @@ def main():
         sin_q = int(math.floor(one * math.sin(angle) + 0.5))
         label = "%d'd%d:" % (ADDR_W, k)
         lines.append(
-            "      %-7s value <= {%d'd%d, %d'd%d};"
+            "      %-7s fft_rom_value_s1 <= {%d'd%d, %d'd%d};"
             % (label, VALUE_W, sin_q, VALUE_W, cos_q)
         )
     lines += [

@@ -9,38 +9,28 @@ module sfu_fft #(
     parameter FFT_N = 1024,
     parameter ACC_WIDTH = 20
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // host
-    input wire [FFT_N/2-1:0] host_code,
-    input wire host_code_commit,
-    input wire host_rx_reset,
-
-    // accumulator
-    input wire acq_acc_ready,
-    input wire [10:0] acq_acc_count,
-    output wire fft_acc_rd_en,
-    output wire [16*($clog2(FFT_N)-4)-1:0] fft_acc_rd_addr,
-    input wire [32*ACC_WIDTH-1:0] acq_acc_rd_data,
-    output reg fft_acc_release,
-
-    // memory owners
-    input wire fpd_busy,
-    input wire host_readout_busy,
-
-    // status
-    output wire fft_busy,
-    output wire fft_spectrum_busy,
-    output wire fft_mem_request,
-    output reg fft_cir_done,
-    output reg [4:0] fft_cir_scale,
-    output reg fft_cir_sat,
-
-    // CIR read port
-    input wire cir_rd_en,
-    input wire [$clog2(FFT_N)-5:0] cir_rd_group,
-    output wire [16*48-1:0] cir_rd_data
+    clk,
+    rst_n,
+    host_code,
+    host_code_commit,
+    host_rx_reset,
+    acq_acc_ready,
+    acq_acc_count,
+    fft_acc_rd_en,
+    fft_acc_rd_addr,
+    acq_acc_rd_data,
+    fft_acc_release,
+    fpd_busy,
+    host_readout_busy,
+    fft_busy,
+    fft_spectrum_busy,
+    fft_mem_request,
+    fft_cir_done,
+    fft_cir_scale,
+    fft_cir_sat,
+    cir_rd_en,
+    cir_rd_group,
+    cir_rd_data
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -49,10 +39,41 @@ module sfu_fft #(
   `include "sfu_fft.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam TW_EXP_W = LOG2N - 1;
+  input wire clk;
+  input wire rst_n;
+
+  // host
+  input wire [CODE_W-1:0] host_code;
+  input wire host_code_commit;
+  input wire host_rx_reset;
+
+  // accumulator
+  input wire acq_acc_ready;
+  input wire [SYM_COUNT_W-1:0] acq_acc_count;
+  output wire fft_acc_rd_en;
+  output wire [BANKS*BANK_AW-1:0] fft_acc_rd_addr;
+  input wire [BANKS*ACC_WORD_W-1:0] acq_acc_rd_data;
+  output reg fft_acc_release;
+
+  // memory owners
+  input wire fpd_busy;
+  input wire host_readout_busy;
+
+  // status
+  output wire fft_busy;
+  output wire fft_spectrum_busy;
+  output wire fft_mem_request;
+  output reg fft_cir_done;
+  output reg [CIR_SCALE_W-1:0] fft_cir_scale;
+  output reg fft_cir_sat;
+
+  // CIR read port
+  input wire cir_rd_en;
+  input wire [GROUP_W-1:0] cir_rd_group;
+  output wire [BANKS*CIR_WORD_W-1:0] cir_rd_data;
+
   localparam ROM_SHIFT = FFT_ROM_LOG2N - LOG2N;
   localparam SHIFT_W = 5;
-  localparam SPEC_WORD_W = 2 * FFT_SPEC_W;
   localparam [CIR_W-1:0] CODE_ONE = 1 << FFT_IN_TOP;
   localparam [SHIFT_W-1:0] IN_TOP = FFT_IN_TOP;
   localparam integer ACC_TOP_VALUE = ACC_WIDTH - 1;
@@ -113,18 +134,18 @@ module sfu_fft #(
   assign fft_mem_request = fft_wait;
 
   // input scale from the accumulated count
-  reg [SHIFT_W-1:0] acc_growth;
+  reg [SHIFT_W-1:0] fft_acc_growth;
   integer g;
   always @(*) begin
-    acc_growth = {SHIFT_W{1'b0}};
+    fft_acc_growth = {SHIFT_W{1'b0}};
     for (g = 0; g < SYM_COUNT_W; g = g + 1) begin
       if (acq_acc_count - 1'b1 >= (11'd1 << g) && acq_acc_count != 0)
-        acc_growth = g[SHIFT_W-1:0] + 1'b1;
+        fft_acc_growth = g[SHIFT_W-1:0] + 1'b1;
     end
   end
 
-  wire [SHIFT_W-1:0] acc_top_needed = SAMPLE_TOP + acc_growth;
-  wire [SHIFT_W-1:0] acc_top = (acc_top_needed > ACC_TOP) ? ACC_TOP : acc_top_needed;
+  wire [SHIFT_W-1:0] fft_acc_top_needed = SAMPLE_TOP + fft_acc_growth;
+  wire [SHIFT_W-1:0] fft_acc_top = (fft_acc_top_needed > ACC_TOP) ? ACC_TOP : fft_acc_top_needed;
   reg  [SHIFT_W-1:0] fft_in_shift;
 
   always @(posedge clk or negedge rst_n) begin
@@ -134,8 +155,8 @@ module sfu_fft #(
       fft_cir_done  <= 1'b0;
     end else begin
       if (fft_frame_start) begin
-        fft_in_shift  <= IN_TOP - acc_top;
-        fft_cir_scale <= SCALE_BASE - (IN_TOP - acc_top);
+        fft_in_shift  <= IN_TOP - fft_acc_top;
+        fft_cir_scale <= SCALE_BASE - (IN_TOP - fft_acc_top);
       end
       fft_cir_done <= fft_seq_done && (fft_state == FFT_ST_FRAME);
     end
@@ -144,7 +165,7 @@ module sfu_fft #(
   // sequencer
   wire [BANKS-1:0] fft_rd_en_s0;
   wire [BANKS*BANK_AW-1:0] fft_rd_addr_s0;
-  wire [1:0] fft_rd_rot_s0;
+  wire [FFT_ROT_W-1:0] fft_rd_rot_s0;
   wire [BANK_SEL_W-1:0] fft_rd_xor_s0;
   // the pass numbers serve the bound checker
   // verilator lint_off UNUSEDSIGNAL
@@ -160,10 +181,10 @@ module sfu_fft #(
   wire fft_halve_s0;
   wire fft_spec_cap_s0;
   wire [GROUP_W-1:0] fft_group_s0;
-  wire [FFT_BFLY*TW_EXP_W-1:0] fft_tw_exp_s0;
+  wire [FFT_BFLY*FFT_TW_EXP_W-1:0] fft_tw_exp_s0;
   wire [BANKS-1:0] fft_wr_en_s9;
   wire [BANKS*BANK_AW-1:0] fft_wr_addr_s9;
-  wire [1:0] fft_wr_rot_s9;
+  wire [FFT_ROT_W-1:0] fft_wr_rot_s9;
   wire [BANK_SEL_W-1:0] fft_wr_xor_s9;
   wire fft_wr_frame_s9;
 
@@ -211,17 +232,17 @@ module sfu_fft #(
   end
 
   // FFT banks, the CIR port owns the read side between runs
-  wire [BANK_SEL_W-1:0] cir_xor_s0;
-  wire [BANKS-1:0] bank_rd_en_s0;
-  wire [BANKS*BANK_AW-1:0] bank_rd_addr_s0;
-  wire [BANKS*CIR_WORD_W-1:0] bank_rd_data_s1;
-  reg [BANKS-1:0] bank_wr_en_s10;
-  reg [BANKS*BANK_AW-1:0] bank_wr_addr_s10;
-  reg [BANKS*CIR_WORD_W-1:0] bank_wr_data_s10;
+  wire [BANK_SEL_W-1:0] fft_cir_xor_s0;
+  wire [BANKS-1:0] fft_bank_rd_en_s0;
+  wire [BANKS*BANK_AW-1:0] fft_bank_rd_addr_s0;
+  wire [BANKS*CIR_WORD_W-1:0] fft_bank_rd_data_s1;
+  reg [BANKS-1:0] fft_bank_wr_en_s10;
+  reg [BANKS*BANK_AW-1:0] fft_bank_wr_addr_s10;
+  reg [BANKS*CIR_WORD_W-1:0] fft_bank_wr_data_s10;
 
-  assign bank_rd_en_s0 = fft_seq_busy ?
+  assign fft_bank_rd_en_s0 = fft_seq_busy ?
       (fft_rd_en_s0 & {BANKS{!fft_from_acc_s0 && !fft_from_code_s0}}) : {BANKS{cir_rd_en}};
-  assign bank_rd_addr_s0 = fft_seq_busy ? fft_rd_addr_s0 : {BANKS{cir_rd_group}};
+  assign fft_bank_rd_addr_s0 = fft_seq_busy ? fft_rd_addr_s0 : {BANKS{cir_rd_group}};
 
   genvar bank;
   generate
@@ -231,12 +252,12 @@ module sfu_fft #(
           .WIDTH(CIR_WORD_W)
       ) u_ram (
           .clk(clk),
-          .rd_en(bank_rd_en_s0[bank]),
-          .rd_addr(bank_rd_addr_s0[bank*BANK_AW+:BANK_AW]),
-          .rd_data(bank_rd_data_s1[bank*CIR_WORD_W+:CIR_WORD_W]),
-          .wr_en(bank_wr_en_s10[bank]),
-          .wr_addr(bank_wr_addr_s10[bank*BANK_AW+:BANK_AW]),
-          .wr_data(bank_wr_data_s10[bank*CIR_WORD_W+:CIR_WORD_W])
+          .rd_en(fft_bank_rd_en_s0[bank]),
+          .rd_addr(fft_bank_rd_addr_s0[bank*BANK_AW+:BANK_AW]),
+          .rd_data(fft_bank_rd_data_s1[bank*CIR_WORD_W+:CIR_WORD_W]),
+          .wr_en(fft_bank_wr_en_s10[bank]),
+          .wr_addr(fft_bank_wr_addr_s10[bank*BANK_AW+:BANK_AW]),
+          .wr_data(fft_bank_wr_data_s10[bank*CIR_WORD_W+:CIR_WORD_W])
       );
     end
   endgenerate
@@ -252,7 +273,7 @@ module sfu_fft #(
     end
   endfunction
 
-  assign cir_xor_s0 = digit_xor(cir_rd_group);
+  assign fft_cir_xor_s0 = digit_xor(cir_rd_group);
 
   // controls one cycle after issue
   reg fft_from_acc_s1;
@@ -261,7 +282,7 @@ module sfu_fft #(
   reg fft_half_s1;
   reg fft_inverse_s1;
   reg fft_halve_s1;
-  reg [1:0] fft_rot_s1;
+  reg [FFT_ROT_W-1:0] fft_rot_s1;
   reg [BANK_SEL_W-1:0] fft_xor_s1;
   reg [GROUP_W-1:0] fft_group_s1;
 
@@ -284,112 +305,114 @@ module sfu_fft #(
       fft_inverse_s1   <= fft_inverse_s0;
       fft_halve_s1     <= fft_halve_s0;
       fft_rot_s1       <= fft_seq_busy ? fft_rd_rot_s0 : 2'd0;
-      fft_xor_s1       <= fft_seq_busy ? fft_rd_xor_s0 : cir_xor_s0;
+      fft_xor_s1       <= fft_seq_busy ? fft_rd_xor_s0 : fft_cir_xor_s0;
       fft_group_s1     <= fft_group_s0;
     end
   end
 
   // left-justify the accumulator words
-  reg [BANKS*CIR_WORD_W-1:0] acc_data_s1;
+  reg [BANKS*CIR_WORD_W-1:0] fft_acc_data_s1;
   integer b;
   always @(*) begin
     for (b = 0; b < BANKS; b = b + 1) begin
-      acc_data_s1[b*CIR_WORD_W+:CIR_W] = {{(CIR_W - ACC_WIDTH) {acq_acc_rd_data[b*ACC_WORD_W+ACC_WIDTH-1]}},
+      fft_acc_data_s1[b*CIR_WORD_W+:CIR_W] = {{(CIR_W - ACC_WIDTH) {acq_acc_rd_data[b*ACC_WORD_W+ACC_WIDTH-1]}},
           acq_acc_rd_data[b*ACC_WORD_W+:ACC_WIDTH]} << fft_in_shift;
-      acc_data_s1[b*CIR_WORD_W+CIR_W+:CIR_W] = {{(CIR_W - ACC_WIDTH) {acq_acc_rd_data[b*ACC_WORD_W+ACC_WORD_W-1]}},
+      fft_acc_data_s1[b*CIR_WORD_W+CIR_W+:CIR_W] = {{(CIR_W - ACC_WIDTH) {acq_acc_rd_data[b*ACC_WORD_W+ACC_WORD_W-1]}},
           acq_acc_rd_data[b*ACC_WORD_W+ACC_WIDTH+:ACC_WIDTH]} << fft_in_shift;
     end
   end
 
-  wire [BANKS*CIR_WORD_W-1:0] xbar_rd_in_s1 = fft_from_acc_s1 ? acc_data_s1 : bank_rd_data_s1;
-  wire [BANKS*CIR_WORD_W-1:0] xbar_rd_out_s1;
+  wire [BANKS*CIR_WORD_W-1:0] fft_xbar_rd_in_s1 = fft_from_acc_s1 ? fft_acc_data_s1 : fft_bank_rd_data_s1;
+  wire [BANKS*CIR_WORD_W-1:0] fft_xbar_rd_out_s1;
 
   sfu_fft_xbar #(
       .WIDTH(CIR_WORD_W),
       .TO_BANKS(0)
   ) u_xbar_rd (
-      .xbar_in (xbar_rd_in_s1),
-      .xbar_rot(fft_rot_s1),
-      .xbar_xor(fft_xor_s1),
-      .xbar_out(xbar_rd_out_s1)
+      .fft_xbar_in (fft_xbar_rd_in_s1),
+      .fft_xbar_rot(fft_rot_s1),
+      .fft_xbar_xor(fft_xor_s1),
+      .fft_xbar_out(fft_xbar_rd_out_s1)
   );
 
   // zero-stuffed code as the first pass of a spectrum run, chip k at index 4k
-  reg [BANKS*CIR_WORD_W-1:0] code_data_s1;
-  reg [INDEX_W-1:0] code_index;
-  reg [CHIP_CODE_W-1:0] code_chip;
+  reg [BANKS*CIR_WORD_W-1:0] fft_code_data_s1;
+  reg [INDEX_W-1:0] fft_code_index;
+  reg [CHIP_CODE_W-1:0] fft_code_chip;
   integer lane;
   always @(*) begin
-    code_data_s1 = {BANKS * CIR_WORD_W{1'b0}};
+    fft_code_data_s1 = {BANKS * CIR_WORD_W{1'b0}};
     for (lane = 0; lane < BANKS; lane = lane + 1) begin
-      code_index = ({{(INDEX_W - 4) {1'b0}}, lane[3:0]} << (LOG2N - 4)) |
+      fft_code_index = ({{(INDEX_W - 4) {1'b0}}, lane[3:0]} << (LOG2N - 4)) |
           {{(INDEX_W - GROUP_W) {1'b0}}, fft_group_s1};
-      code_chip = host_code[code_index[INDEX_W-1:2]*CHIP_CODE_W+:CHIP_CODE_W];
-      if (code_index[1:0] == 2'b00) begin
-        if (code_chip == CHIP_PLUS) code_data_s1[lane*CIR_WORD_W+:CIR_W] = CODE_ONE;
-        else if (code_chip == CHIP_MINUS) code_data_s1[lane*CIR_WORD_W+:CIR_W] = -CODE_ONE;
+      fft_code_chip = host_code[fft_code_index[INDEX_W-1:2]*CHIP_CODE_W+:CHIP_CODE_W];
+      if (fft_code_index[1:0] == 2'b00) begin
+        if (fft_code_chip == CHIP_PLUS) fft_code_data_s1[lane*CIR_WORD_W+:CIR_W] = CODE_ONE;
+        else if (fft_code_chip == CHIP_MINUS) fft_code_data_s1[lane*CIR_WORD_W+:CIR_W] = -CODE_ONE;
       end
     end
   end
 
-  reg [BANKS*CIR_WORD_W-1:0] lane_data_s2;
+  reg [BANKS*CIR_WORD_W-1:0] fft_lane_data_s2;
   always @(posedge clk) begin
-    lane_data_s2 <= fft_from_code_s1 ? code_data_s1 : xbar_rd_out_s1;
+    fft_lane_data_s2 <= fft_from_code_s1 ? fft_code_data_s1 : fft_xbar_rd_out_s1;
   end
 
-  assign cir_rd_data = lane_data_s2;
+  assign cir_rd_data = fft_lane_data_s2;
 
   // twiddles from the quarter-wave table, or the conjugate spectrum
   // Each twiddle is also held negated for the butterfly's b_im products. The
   // spectrum parts stay below 2^16 in magnitude, so their negation cannot
   // wrap.
-  wire [FFT_SPEC_BANKS*SPEC_WORD_W-1:0] spec_rd_data_s1;
-  wire [FFT_BFLY*2*FFT_ROM_VALUE_W-1:0] rom_value_s1;
-  reg [FFT_BFLY-1:0] rom_quadrant_s1;
-  reg [FFT_BFLY*FFT_TW_W-1:0] tw_re_s2;
-  reg [FFT_BFLY*FFT_TW_W-1:0] tw_im_s2;
-  reg [FFT_BFLY*FFT_TW_W-1:0] tw_re_neg_s2;
-  reg [FFT_BFLY*FFT_TW_W-1:0] tw_im_neg_s2;
+  wire [FFT_SPEC_BANKS*FFT_SPEC_WORD_W-1:0] fft_spec_rd_data_s1;
+  wire [FFT_BFLY*2*FFT_ROM_VALUE_W-1:0] fft_rom_value_s1;
+  reg [FFT_BFLY-1:0] fft_rom_quadrant_s1;
+  reg [FFT_BFLY*FFT_TW_W-1:0] fft_tw_re_s2;
+  reg [FFT_BFLY*FFT_TW_W-1:0] fft_tw_im_s2;
+  reg [FFT_BFLY*FFT_TW_W-1:0] fft_tw_re_neg_s2;
+  reg [FFT_BFLY*FFT_TW_W-1:0] fft_tw_im_neg_s2;
 
   genvar i;
   generate
     for (i = 0; i < FFT_BFLY; i = i + 1) begin : g_twiddle
-      wire [FFT_ROM_LOG2N-1:0] rom_exp_s0 = {{(FFT_ROM_LOG2N - TW_EXP_W) {1'b0}},
-          fft_tw_exp_s0[i*TW_EXP_W+:TW_EXP_W]} << ROM_SHIFT;
+      wire [FFT_ROM_LOG2N-1:0] fft_rom_exp_s0 = {{(FFT_ROM_LOG2N - FFT_TW_EXP_W) {1'b0}},
+          fft_tw_exp_s0[i*FFT_TW_EXP_W+:FFT_TW_EXP_W]} << ROM_SHIFT;
 
       sfu_fft_twiddle_rom u_rom (
-          .clk  (clk),
-          .addr (rom_exp_s0[FFT_ROM_AW-1:0]),
-          .value(rom_value_s1[i*2*FFT_ROM_VALUE_W+:2*FFT_ROM_VALUE_W])
+          .clk(clk),
+          .fft_rom_addr_s0(fft_rom_exp_s0[FFT_ROM_AW-1:0]),
+          .fft_rom_value_s1(fft_rom_value_s1[i*2*FFT_ROM_VALUE_W+:2*FFT_ROM_VALUE_W])
       );
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) rom_quadrant_s1[i] <= 1'b0;
-        else rom_quadrant_s1[i] <= rom_exp_s0[FFT_ROM_AW];
+        if (!rst_n) fft_rom_quadrant_s1[i] <= 1'b0;
+        else fft_rom_quadrant_s1[i] <= fft_rom_exp_s0[FFT_ROM_AW];
       end
 
-      wire [FFT_TW_W-1:0] cos_s1 = {1'b0, rom_value_s1[i*2*FFT_ROM_VALUE_W+:FFT_ROM_VALUE_W]};
-      wire [FFT_TW_W-1:0] sin_s1 = {
-        1'b0, rom_value_s1[i*2*FFT_ROM_VALUE_W+FFT_ROM_VALUE_W+:FFT_ROM_VALUE_W]
+      wire [FFT_TW_W-1:0] fft_cos_s1 = {
+        1'b0, fft_rom_value_s1[i*2*FFT_ROM_VALUE_W+:FFT_ROM_VALUE_W]
       };
-      wire [FFT_TW_W-1:0] rot_re_s1 = rom_quadrant_s1[i] ? -sin_s1 : cos_s1;
-      wire [FFT_TW_W-1:0] rot_im_s1 = rom_quadrant_s1[i] ? -cos_s1 : -sin_s1;
-      wire [FFT_TW_W-1:0] rot_re_neg_s1 = rom_quadrant_s1[i] ? sin_s1 : -cos_s1;
-      wire [FFT_TW_W-1:0] rot_im_neg_s1 = rom_quadrant_s1[i] ? cos_s1 : sin_s1;
-      wire [SPEC_WORD_W-1:0] spec_s1 = spec_rd_data_s1[{fft_half_s1, i[2]}*SPEC_WORD_W+:SPEC_WORD_W];
+      wire [FFT_TW_W-1:0] fft_sin_s1 = {
+        1'b0, fft_rom_value_s1[i*2*FFT_ROM_VALUE_W+FFT_ROM_VALUE_W+:FFT_ROM_VALUE_W]
+      };
+      wire [FFT_TW_W-1:0] fft_rot_re_s1 = fft_rom_quadrant_s1[i] ? -fft_sin_s1 : fft_cos_s1;
+      wire [FFT_TW_W-1:0] fft_rot_im_s1 = fft_rom_quadrant_s1[i] ? -fft_cos_s1 : -fft_sin_s1;
+      wire [FFT_TW_W-1:0] fft_rot_re_neg_s1 = fft_rom_quadrant_s1[i] ? fft_sin_s1 : -fft_cos_s1;
+      wire [FFT_TW_W-1:0] fft_rot_im_neg_s1 = fft_rom_quadrant_s1[i] ? fft_cos_s1 : fft_sin_s1;
+      wire [FFT_SPEC_WORD_W-1:0] fft_spec_s1 = fft_spec_rd_data_s1[{fft_half_s1, i[2]}*FFT_SPEC_WORD_W+:FFT_SPEC_WORD_W];
 
-      wire [FFT_TW_W-1:0] tw_re_s1 = fft_mult_s1 ? spec_s1[FFT_SPEC_W-1:0] : rot_re_s1;
-      wire [FFT_TW_W-1:0] tw_im_s1 = fft_mult_s1 ? -spec_s1[SPEC_WORD_W-1:FFT_SPEC_W] :
-          fft_inverse_s1 ? -rot_im_s1 : rot_im_s1;
-      wire [FFT_TW_W-1:0] tw_re_neg_s1 = fft_mult_s1 ? -spec_s1[FFT_SPEC_W-1:0] : rot_re_neg_s1;
-      wire [FFT_TW_W-1:0] tw_im_neg_s1 = fft_mult_s1 ? spec_s1[SPEC_WORD_W-1:FFT_SPEC_W] :
-          fft_inverse_s1 ? rot_im_s1 : rot_im_neg_s1;
+      wire [FFT_TW_W-1:0] fft_tw_re_s1 = fft_mult_s1 ? fft_spec_s1[FFT_SPEC_W-1:0] : fft_rot_re_s1;
+      wire [FFT_TW_W-1:0] fft_tw_im_s1 = fft_mult_s1 ? -fft_spec_s1[FFT_SPEC_WORD_W-1:FFT_SPEC_W] :
+          fft_inverse_s1 ? -fft_rot_im_s1 : fft_rot_im_s1;
+      wire [FFT_TW_W-1:0] fft_tw_re_neg_s1 = fft_mult_s1 ? -fft_spec_s1[FFT_SPEC_W-1:0] : fft_rot_re_neg_s1;
+      wire [FFT_TW_W-1:0] fft_tw_im_neg_s1 = fft_mult_s1 ? fft_spec_s1[FFT_SPEC_WORD_W-1:FFT_SPEC_W] :
+          fft_inverse_s1 ? fft_rot_im_s1 : fft_rot_im_neg_s1;
 
       always @(posedge clk) begin
-        tw_re_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_re_s1;
-        tw_im_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_im_s1;
-        tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_re_neg_s1;
-        tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= tw_im_neg_s1;
+        fft_tw_re_s2[i*FFT_TW_W+:FFT_TW_W] <= fft_tw_re_s1;
+        fft_tw_im_s2[i*FFT_TW_W+:FFT_TW_W] <= fft_tw_im_s1;
+        fft_tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= fft_tw_re_neg_s1;
+        fft_tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W] <= fft_tw_im_neg_s1;
       end
     end
   endgenerate
@@ -408,83 +431,83 @@ module sfu_fft #(
     end
   end
 
-  wire [BANKS*CIR_WORD_W-1:0] lane_out_s9;
-  wire [FFT_BFLY-1:0] bfly_sat_s9;
+  wire [BANKS*CIR_WORD_W-1:0] fft_lane_out_s9;
+  wire [FFT_BFLY-1:0] fft_bfly_sat_s9;
 
   generate
     for (i = 0; i < FFT_BFLY; i = i + 1) begin : g_bfly
       sfu_fft_bfly u_bfly (
           .clk(clk),
           .rst_n(rst_n),
-          .fft_a_s2(lane_data_s2[i*CIR_WORD_W+:CIR_WORD_W]),
-          .fft_b_s2(lane_data_s2[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
-          .fft_tw_re_s2(tw_re_s2[i*FFT_TW_W+:FFT_TW_W]),
-          .fft_tw_im_s2(tw_im_s2[i*FFT_TW_W+:FFT_TW_W]),
-          .fft_tw_re_neg_s2(tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
-          .fft_tw_im_neg_s2(tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
+          .fft_a_s2(fft_lane_data_s2[i*CIR_WORD_W+:CIR_WORD_W]),
+          .fft_b_s2(fft_lane_data_s2[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
+          .fft_tw_re_s2(fft_tw_re_s2[i*FFT_TW_W+:FFT_TW_W]),
+          .fft_tw_im_s2(fft_tw_im_s2[i*FFT_TW_W+:FFT_TW_W]),
+          .fft_tw_re_neg_s2(fft_tw_re_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
+          .fft_tw_im_neg_s2(fft_tw_im_neg_s2[i*FFT_TW_W+:FFT_TW_W]),
           .fft_halve_s2(fft_halve_s2),
           .fft_mult_s2(fft_mult_s2),
-          .fft_lo_s9(lane_out_s9[i*CIR_WORD_W+:CIR_WORD_W]),
-          .fft_hi_s9(lane_out_s9[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
-          .fft_sat_s9(bfly_sat_s9[i])
+          .fft_lo_s9(fft_lane_out_s9[i*CIR_WORD_W+:CIR_WORD_W]),
+          .fft_hi_s9(fft_lane_out_s9[(i+FFT_BFLY)*CIR_WORD_W+:CIR_WORD_W]),
+          .fft_sat_s9(fft_bfly_sat_s9[i])
       );
     end
   endgenerate
 
   // write crossbar and bank write
-  wire [BANKS*CIR_WORD_W-1:0] xbar_wr_out_s9;
+  wire [BANKS*CIR_WORD_W-1:0] fft_xbar_wr_out_s9;
 
   sfu_fft_xbar #(
       .WIDTH(CIR_WORD_W),
       .TO_BANKS(1)
   ) u_xbar_wr (
-      .xbar_in (lane_out_s9),
-      .xbar_rot(fft_wr_rot_s9),
-      .xbar_xor(fft_wr_xor_s9),
-      .xbar_out(xbar_wr_out_s9)
+      .fft_xbar_in (fft_lane_out_s9),
+      .fft_xbar_rot(fft_wr_rot_s9),
+      .fft_xbar_xor(fft_wr_xor_s9),
+      .fft_xbar_out(fft_xbar_wr_out_s9)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bank_wr_en_s10   <= {BANKS{1'b0}};
-      bank_wr_addr_s10 <= {BANKS * BANK_AW{1'b0}};
+      fft_bank_wr_en_s10   <= {BANKS{1'b0}};
+      fft_bank_wr_addr_s10 <= {BANKS * BANK_AW{1'b0}};
     end else begin
-      bank_wr_en_s10   <= fft_wr_en_s9 & {BANKS{!fft_abort}};
-      bank_wr_addr_s10 <= fft_wr_addr_s9;
+      fft_bank_wr_en_s10   <= fft_wr_en_s9 & {BANKS{!fft_abort}};
+      fft_bank_wr_addr_s10 <= fft_wr_addr_s9;
     end
   end
 
   always @(posedge clk) begin
-    bank_wr_data_s10 <= xbar_wr_out_s9;
+    fft_bank_wr_data_s10 <= fft_xbar_wr_out_s9;
   end
 
   // sticky saturation of the frame
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) fft_cir_sat <= 1'b0;
     else if (fft_frame_start) fft_cir_sat <= 1'b0;
-    else if ((|fft_wr_en_s9) && fft_wr_frame_s9 && (|bfly_sat_s9)) fft_cir_sat <= 1'b1;
+    else if ((|fft_wr_en_s9) && fft_wr_frame_s9 && (|fft_bfly_sat_s9)) fft_cir_sat <= 1'b1;
   end
 
   // spectrum capture, butterflies 0, 2, 4 and 6 hold points 16c + 4j of the
   // last forward pass
-  reg [DELAY_W-1:0] spec_cap_dly;
-  reg [DELAY_W*GROUP_W-1:0] spec_group_dly;
+  reg [DELAY_W-1:0] fft_spec_cap_delay;
+  reg [DELAY_W*GROUP_W-1:0] fft_spec_group_delay;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spec_cap_dly   <= {DELAY_W{1'b0}};
-      spec_group_dly <= {DELAY_W * GROUP_W{1'b0}};
+      fft_spec_cap_delay   <= {DELAY_W{1'b0}};
+      fft_spec_group_delay <= {DELAY_W * GROUP_W{1'b0}};
     end else begin
-      spec_cap_dly   <= {spec_cap_dly[DELAY_W-2:0], fft_spec_cap_s0};
-      spec_group_dly <= {spec_group_dly[(DELAY_W-1)*GROUP_W-1:0], fft_group_s0};
+      fft_spec_cap_delay   <= {fft_spec_cap_delay[DELAY_W-2:0], fft_spec_cap_s0};
+      fft_spec_group_delay <= {fft_spec_group_delay[(DELAY_W-1)*GROUP_W-1:0], fft_group_s0};
     end
   end
 
-  wire [FFT_SPEC_BANKS*CIR_WORD_W-1:0] spec_cap_data_s9 = {
-    lane_out_s9[6*CIR_WORD_W+:CIR_WORD_W],
-    lane_out_s9[4*CIR_WORD_W+:CIR_WORD_W],
-    lane_out_s9[2*CIR_WORD_W+:CIR_WORD_W],
-    lane_out_s9[0+:CIR_WORD_W]
+  wire [FFT_SPEC_BANKS*CIR_WORD_W-1:0] fft_spec_cap_data_s9 = {
+    fft_lane_out_s9[6*CIR_WORD_W+:CIR_WORD_W],
+    fft_lane_out_s9[4*CIR_WORD_W+:CIR_WORD_W],
+    fft_lane_out_s9[2*CIR_WORD_W+:CIR_WORD_W],
+    fft_lane_out_s9[0+:CIR_WORD_W]
   };
 
   sfu_fft_spectrum #(
@@ -493,12 +516,12 @@ module sfu_fft #(
   ) u_spectrum (
       .clk(clk),
       .rst_n(rst_n),
-      .spec_cap_s9(spec_cap_dly[DELAY_W-1]),
-      .spec_cap_group_s9(spec_group_dly[(DELAY_W-1)*GROUP_W+:GROUP_W]),
-      .spec_cap_data_s9(spec_cap_data_s9),
-      .spec_rd_en_s0(fft_mult_s0 && (|fft_rd_en_s0)),
-      .spec_rd_group_s0(fft_group_s0),
-      .spec_rd_data_s1(spec_rd_data_s1)
+      .fft_spec_cap_s9(fft_spec_cap_delay[DELAY_W-1]),
+      .fft_spec_cap_group_s9(fft_spec_group_delay[(DELAY_W-1)*GROUP_W+:GROUP_W]),
+      .fft_spec_cap_data_s9(fft_spec_cap_data_s9),
+      .fft_spec_rd_en_s0(fft_mult_s0 && (|fft_rd_en_s0)),
+      .fft_spec_rd_group_s0(fft_group_s0),
+      .fft_spec_rd_data_s1(fft_spec_rd_data_s1)
   );
 
 endmodule

@@ -10,12 +10,12 @@ module sfu_fft_checker #(
     input logic fft_spec_start,
     input logic fft_seq_busy,
     input logic fft_seq_done,
-    input logic [15:0] bank_rd_en_s0,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_rd_addr_s0,
+    input logic [15:0] fft_bank_rd_en_s0,
+    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_rd_addr_s0,
     input logic [4:0] fft_rd_pass_s0,
     input logic fft_mult_s0,
-    input logic [15:0] bank_wr_en_s10,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s10,
+    input logic [15:0] fft_bank_wr_en_s10,
+    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_wr_addr_s10,
     input logic [4:0] fft_wr_pass_s9,
     input logic fft_wr_frame_s9,
 
@@ -97,9 +97,10 @@ module sfu_fft_checker #(
 
   always_comb begin
     // CIR reads between runs fetch 16 consecutive points
-    rd_group_ok = group_ok(bank_rd_en_s0, bank_rd_addr_s0,
+    rd_group_ok = group_ok(fft_bank_rd_en_s0, fft_bank_rd_addr_s0,
                            fft_seq_busy ? window_base(int'(fft_rd_pass_s0)) : 0);
-    wr_group_ok = group_ok(bank_wr_en_s10, bank_wr_addr_s10, window_base(int'(wr_pass_s10)));
+    wr_group_ok =
+        group_ok(fft_bank_wr_en_s10, fft_bank_wr_addr_s10, window_base(int'(wr_pass_s10)));
     acc_group_ok = group_ok(16'hffff, fft_acc_rd_addr, window_base(0));
   end
 
@@ -114,11 +115,12 @@ module sfu_fft_checker #(
     read_order_ok  = 1'b1;
     write_order_ok = 1'b1;
     for (int b = 0; b < BANKS; b++) begin
-      automatic int rd_n = bank_index(b, int'(bank_rd_addr_s0[b*BANK_AW+:BANK_AW]));
-      automatic int wr_n = bank_index(b, int'(bank_wr_addr_s10[b*BANK_AW+:BANK_AW]));
-      if (fft_seq_busy && bank_rd_en_s0[b] && written_pass[rd_n] != int'(fft_rd_pass_s0) - 1)
+      automatic int rd_n = bank_index(b, int'(fft_bank_rd_addr_s0[b*BANK_AW+:BANK_AW]));
+      automatic int wr_n = bank_index(b, int'(fft_bank_wr_addr_s10[b*BANK_AW+:BANK_AW]));
+      if (fft_seq_busy && fft_bank_rd_en_s0[b] && written_pass[rd_n] != int'(fft_rd_pass_s0) - 1)
         read_order_ok = 1'b0;
-      if (bank_wr_en_s10[b] && written_pass[wr_n] != int'(wr_pass_s10) - 1) write_order_ok = 1'b0;
+      if (fft_bank_wr_en_s10[b] && written_pass[wr_n] != int'(wr_pass_s10) - 1)
+        write_order_ok = 1'b0;
     end
     run_complete_ok = 1'b1;
     for (int n = 0; n < FFT_N; n++) if (written_pass[n] != run_last_pass) run_complete_ok = 1'b0;
@@ -130,25 +132,27 @@ module sfu_fft_checker #(
       run_last_pass <= fft_frame_start ? 2 * LOG2N : LOG2N - 1;
     end else begin
       for (int b = 0; b < BANKS; b++)
-      if (bank_wr_en_s10[b])
-        written_pass[bank_index(b, int'(bank_wr_addr_s10[b*BANK_AW+:BANK_AW]))] <= int'(wr_pass_s10);
+      if (fft_bank_wr_en_s10[b])
+        written_pass[bank_index(
+            b, int'(fft_bank_wr_addr_s10[b*BANK_AW+:BANK_AW])
+        )] <= int'(wr_pass_s10);
     end
   end
 
   // bank groups
   a_read_group :
-  assert property (@(posedge clk) disable iff (!rst_n) (|bank_rd_en_s0) |-> rd_group_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) (|fft_bank_rd_en_s0) |-> rd_group_ok)
   else $error("read banks do not form one window group");
   a_write_group :
-  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s10) |-> wr_group_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) (|fft_bank_wr_en_s10) |-> wr_group_ok)
   else $error("write banks do not form one window group");
   a_acc_group :
   assert property (@(posedge clk) disable iff (!rst_n) fft_acc_rd_en |-> acc_group_ok)
   else $error("accumulator reads do not form one window group");
   a_mult_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_seq_busy && fft_mult_s0 && (|bank_rd_en_s0) |-> $countones(
-      bank_rd_en_s0
+      fft_seq_busy && fft_mult_s0 && (|fft_bank_rd_en_s0) |-> $countones(
+      fft_bank_rd_en_s0
   ) == 8)
   else $error("multiply pass reads other than eight banks");
 
@@ -183,7 +187,7 @@ module sfu_fft_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) host_rx_reset && fft_busy |=> !fft_busy)
   else $error("receive reset left the engine busy");
   a_frame_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s10) && wr_frame_s10 |-> fft_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) (|fft_bank_wr_en_s10) && wr_frame_s10 |-> fft_busy)
   else $error("frame write outside a frame");
 
   // verilator lint_on UNUSEDSIGNAL
@@ -200,12 +204,12 @@ bind sfu_fft sfu_fft_checker #(
     .fft_spec_start(fft_spec_start),
     .fft_seq_busy(fft_seq_busy),
     .fft_seq_done(fft_seq_done),
-    .bank_rd_en_s0(bank_rd_en_s0),
-    .bank_rd_addr_s0(bank_rd_addr_s0),
+    .fft_bank_rd_en_s0(fft_bank_rd_en_s0),
+    .fft_bank_rd_addr_s0(fft_bank_rd_addr_s0),
     .fft_rd_pass_s0(fft_rd_pass_s0),
     .fft_mult_s0(fft_mult_s0),
-    .bank_wr_en_s10(bank_wr_en_s10),
-    .bank_wr_addr_s10(bank_wr_addr_s10),
+    .fft_bank_wr_en_s10(fft_bank_wr_en_s10),
+    .fft_bank_wr_addr_s10(fft_bank_wr_addr_s10),
     .fft_wr_pass_s9(fft_wr_pass_s9),
     .fft_wr_frame_s9(fft_wr_frame_s9),
     .host_code_commit(host_code_commit),

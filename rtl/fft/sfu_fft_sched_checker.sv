@@ -11,16 +11,16 @@ module sfu_fft_sched_checker #(
     input logic fft_abort,
     input logic fft_seq_busy,
     input logic fft_seq_done,
-    input logic [15:0] bank_rd_en_s0,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_rd_addr_s0,
+    input logic [15:0] fft_bank_rd_en_s0,
+    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_rd_addr_s0,
     input logic [4:0] fft_rd_pass_s0,
     input logic fft_mult_s0,
     input logic fft_from_code_s0,
     input logic [$clog2(FFT_N)-5:0] fft_group_s0,
     input logic fft_acc_rd_en,
     input logic [16*($clog2(FFT_N)-4)-1:0] fft_acc_rd_addr,
-    input logic [15:0] bank_wr_en_s10,
-    input logic [16*($clog2(FFT_N)-4)-1:0] bank_wr_addr_s10,
+    input logic [15:0] fft_bank_wr_en_s10,
+    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_wr_addr_s10,
     input logic [4:0] fft_wr_pass_s9
 );
 
@@ -76,12 +76,12 @@ module sfu_fft_sched_checker #(
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_point[b] = bank_index(b, int'(bank_rd_addr_s0[b*BANK_AW+:BANK_AW]));
+      bank_point[b] = bank_index(b, int'(fft_bank_rd_addr_s0[b*BANK_AW+:BANK_AW]));
       input_point[b] = fft_from_code_s0 ? (b << (LOG2N - 4)) | int'(fft_group_s0) :
           bank_index(b, int'(fft_acc_rd_addr[b*BANK_AW+:BANK_AW]));
-      write_point[b] = bank_index(b, int'(bank_wr_addr_s10[b*BANK_AW+:BANK_AW]));
+      write_point[b] = bank_index(b, int'(fft_bank_wr_addr_s10[b*BANK_AW+:BANK_AW]));
     end
-    bank_read  = fft_seq_busy && (|bank_rd_en_s0);
+    bank_read  = fft_seq_busy && (|fft_bank_rd_en_s0);
     input_read = fft_acc_rd_en || fft_from_code_s0;
   end
 
@@ -105,7 +105,7 @@ module sfu_fft_sched_checker #(
       if (input_read) read_ok = 1'b0;
       for (int b = 0; b < BANKS; b++) begin
         automatic int n = bank_point[b];
-        if (bank_rd_en_s0[b] &&
+        if (fft_bank_rd_en_s0[b] &&
             (!seen[n] || !seen_write[n] || seen_pass[n] != int'(fft_rd_pass_s0) - 1))
           read_ok = 1'b0;
       end
@@ -113,7 +113,7 @@ module sfu_fft_sched_checker #(
     write_ok = run_active;
     for (int b = 0; b < BANKS; b++) begin
       automatic int n = write_point[b];
-      if (bank_wr_en_s10[b] && (!seen[n] || seen_write[n] || seen_pass[n] != wr_pass_s10 ||
+      if (fft_bank_wr_en_s10[b] && (!seen[n] || seen_write[n] || seen_pass[n] != wr_pass_s10 ||
                                cycle - read_cycle[n] != FFT_LAT))
         write_ok = 1'b0;
     end
@@ -144,7 +144,7 @@ module sfu_fft_sched_checker #(
         if (run_active) run_count <= run_count + 1;
         for (int b = 0; b < BANKS; b++) begin
           automatic int n = input_read ? input_point[b] : bank_point[b];
-          if (input_read || (bank_read && bank_rd_en_s0[b])) begin
+          if (input_read || (bank_read && fft_bank_rd_en_s0[b])) begin
             seen[n] <= 1'b1;
             seen_write[n] <= 1'b0;
             seen_pass[n] <= int'(fft_rd_pass_s0);
@@ -152,7 +152,7 @@ module sfu_fft_sched_checker #(
           end
         end
         for (int b = 0; b < BANKS; b++) begin
-          if (bank_wr_en_s10[b]) begin
+          if (fft_bank_wr_en_s10[b]) begin
             seen[write_point[b]] <= 1'b1;
             seen_write[write_point[b]] <= 1'b1;
             seen_pass[write_point[b]] <= wr_pass_s10;
@@ -167,7 +167,7 @@ module sfu_fft_sched_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) bank_read || input_read |-> read_ok)
   else $error("a point is read twice in a pass or before the previous pass wrote it");
   a_write_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (|bank_wr_en_s10) |-> write_ok)
+  assert property (@(posedge clk) disable iff (!rst_n) (|fft_bank_wr_en_s10) |-> write_ok)
   else $error("a point is written twice in a pass, or not in place after its own read");
   a_run_complete :
   assert property (@(posedge clk) disable iff (!rst_n) fft_seq_done |-> complete_ok)
@@ -179,14 +179,14 @@ module sfu_fft_sched_checker #(
   // multiply pass halves
   a_mult_read_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fft_seq_busy && fft_mult_s0 && (|bank_rd_en_s0) |-> $countones(
-      bank_rd_en_s0
+      fft_seq_busy && fft_mult_s0 && (|fft_bank_rd_en_s0) |-> $countones(
+      fft_bank_rd_en_s0
   ) == 8)
   else $error("multiply pass reads other than eight banks");
   a_mult_write_half :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (|bank_wr_en_s10) && wr_pass_s10 == PASS_MULT |-> $countones(
-      bank_wr_en_s10
+      (|fft_bank_wr_en_s10) && wr_pass_s10 == PASS_MULT |-> $countones(
+      fft_bank_wr_en_s10
   ) == 8)
   else $error("multiply pass writes other than eight banks");
 
@@ -205,15 +205,15 @@ bind sfu_fft sfu_fft_sched_checker #(
     .fft_abort(fft_abort),
     .fft_seq_busy(fft_seq_busy),
     .fft_seq_done(fft_seq_done),
-    .bank_rd_en_s0(bank_rd_en_s0),
-    .bank_rd_addr_s0(bank_rd_addr_s0),
+    .fft_bank_rd_en_s0(fft_bank_rd_en_s0),
+    .fft_bank_rd_addr_s0(fft_bank_rd_addr_s0),
     .fft_rd_pass_s0(fft_rd_pass_s0),
     .fft_mult_s0(fft_mult_s0),
     .fft_from_code_s0(fft_from_code_s0),
     .fft_group_s0(fft_group_s0),
     .fft_acc_rd_en(fft_acc_rd_en),
     .fft_acc_rd_addr(fft_acc_rd_addr),
-    .bank_wr_en_s10(bank_wr_en_s10),
-    .bank_wr_addr_s10(bank_wr_addr_s10),
+    .fft_bank_wr_en_s10(fft_bank_wr_en_s10),
+    .fft_bank_wr_addr_s10(fft_bank_wr_addr_s10),
     .fft_wr_pass_s9(fft_wr_pass_s9)
 );

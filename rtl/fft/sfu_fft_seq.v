@@ -9,39 +9,34 @@ module sfu_fft_seq #(
     parameter FFT_N = 1024,
     parameter ACC_WIDTH = 20
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire fft_frame_start,
-    input  wire fft_spec_start,
-    input  wire fft_abort,
-    output reg  fft_seq_busy,
-    output reg  fft_seq_done,
-
-    // read issue
-    output reg [15:0] fft_rd_en_s0,
-    output reg [16*($clog2(FFT_N)-4)-1:0] fft_rd_addr_s0,
-    output reg [1:0] fft_rd_rot_s0,
-    output reg [3:0] fft_rd_xor_s0,
-    output reg [4:0] fft_rd_pass_s0,
-    output reg fft_from_acc_s0,
-    output reg fft_from_code_s0,
-    output reg fft_acc_last_s0,
-    output reg fft_mult_s0,
-    output reg fft_half_s0,
-    output reg fft_inverse_s0,
-    output reg fft_halve_s0,
-    output reg fft_spec_cap_s0,
-    output reg [$clog2(FFT_N)-5:0] fft_group_s0,
-    output reg [8*($clog2(FFT_N)-1)-1:0] fft_tw_exp_s0,
-
-    // write side, one cycle ahead of the bank write
-    output reg [15:0] fft_wr_en_s9,
-    output reg [16*($clog2(FFT_N)-4)-1:0] fft_wr_addr_s9,
-    output reg [1:0] fft_wr_rot_s9,
-    output reg [3:0] fft_wr_xor_s9,
-    output reg [4:0] fft_wr_pass_s9,
-    output reg fft_wr_frame_s9
+    clk,
+    rst_n,
+    fft_frame_start,
+    fft_spec_start,
+    fft_abort,
+    fft_seq_busy,
+    fft_seq_done,
+    fft_rd_en_s0,
+    fft_rd_addr_s0,
+    fft_rd_rot_s0,
+    fft_rd_xor_s0,
+    fft_rd_pass_s0,
+    fft_from_acc_s0,
+    fft_from_code_s0,
+    fft_acc_last_s0,
+    fft_mult_s0,
+    fft_half_s0,
+    fft_inverse_s0,
+    fft_halve_s0,
+    fft_spec_cap_s0,
+    fft_group_s0,
+    fft_tw_exp_s0,
+    fft_wr_en_s9,
+    fft_wr_addr_s9,
+    fft_wr_rot_s9,
+    fft_wr_xor_s9,
+    fft_wr_pass_s9,
+    fft_wr_frame_s9
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -50,9 +45,42 @@ module sfu_fft_seq #(
   `include "sfu_fft.vh"
   // verilator lint_on UNUSEDPARAM
 
+  input wire clk;
+  input wire rst_n;
+
+  input wire fft_frame_start;
+  input wire fft_spec_start;
+  input wire fft_abort;
+  output reg fft_seq_busy;
+  output reg fft_seq_done;
+
+  // read issue
+  output reg [BANKS-1:0] fft_rd_en_s0;
+  output reg [BANKS*BANK_AW-1:0] fft_rd_addr_s0;
+  output reg [FFT_ROT_W-1:0] fft_rd_rot_s0;
+  output reg [BANK_SEL_W-1:0] fft_rd_xor_s0;
+  output reg [FFT_PASS_W-1:0] fft_rd_pass_s0;
+  output reg fft_from_acc_s0;
+  output reg fft_from_code_s0;
+  output reg fft_acc_last_s0;
+  output reg fft_mult_s0;
+  output reg fft_half_s0;
+  output reg fft_inverse_s0;
+  output reg fft_halve_s0;
+  output reg fft_spec_cap_s0;
+  output reg [GROUP_W-1:0] fft_group_s0;
+  output reg [FFT_BFLY*FFT_TW_EXP_W-1:0] fft_tw_exp_s0;
+
+  // write side, one cycle ahead of the bank write
+  output reg [BANKS-1:0] fft_wr_en_s9;
+  output reg [BANKS*BANK_AW-1:0] fft_wr_addr_s9;
+  output reg [FFT_ROT_W-1:0] fft_wr_rot_s9;
+  output reg [BANK_SEL_W-1:0] fft_wr_xor_s9;
+  output reg [FFT_PASS_W-1:0] fft_wr_pass_s9;
+  output reg fft_wr_frame_s9;
+
   localparam GROUPS = FFT_N / 16;
   localparam COUNT_W = GROUP_W + 1;
-  localparam TW_EXP_W = LOG2N - 1;
   localparam [FFT_PASS_W-1:0] PASS_MULT = LOG2N;
   localparam [FFT_PASS_W-1:0] PASS_LAST_FRAME = 2 * LOG2N;
   localparam [FFT_PASS_W-1:0] PASS_LAST_SPEC = LOG2N - 1;
@@ -126,7 +154,7 @@ module sfu_fft_seq #(
 
   function [FFT_WINDOW_W-1:0] rotr4;
     input [FFT_WINDOW_W-1:0] value;
-    input [1:0] amount;
+    input [FFT_ROT_W-1:0] amount;
     // verilator lint_off UNUSEDSIGNAL
     reg [2*FFT_WINDOW_W-1:0] doubled;
     // verilator lint_on UNUSEDSIGNAL
@@ -159,22 +187,22 @@ module sfu_fft_seq #(
   // Twiddle exponent of each butterfly's lower point. A forward pass takes
   // the index bits above the pair bit in reverse order, an inverse pass the
   // bits below it, both shifted so the exponent counts in units of W_N.
-  function [FFT_BFLY*TW_EXP_W-1:0] twiddle_exp;
+  function [FFT_BFLY*FFT_TW_EXP_W-1:0] twiddle_exp;
     input [INDEX_W-1:0] base_index;
     input [FFT_PASS_W-1:0] bit_pos;
     input [FFT_PASS_W-1:0] base;
     input forward;
     integer i;
     integer j;
-    reg [1:0] lane_rot;
+    reg [FFT_ROT_W-1:0] lane_rot;
     reg [INDEX_W-1:0] index;
     reg [INDEX_W-1:0] reversed;
     // verilator lint_off UNUSEDSIGNAL
     reg [INDEX_W-1:0] kept;
     // verilator lint_on UNUSEDSIGNAL
-    reg [3:0] lane;
+    reg [FFT_WINDOW_W-1:0] lane;
     begin
-      twiddle_exp = {FFT_BFLY * TW_EXP_W{1'b0}};
+      twiddle_exp = {FFT_BFLY * FFT_TW_EXP_W{1'b0}};
       lane_rot = 2'd3 - bit_pos[1:0] + base[1:0];
       for (i = 0; i < FFT_BFLY; i = i + 1) begin
         lane  = i[3:0];
@@ -182,68 +210,68 @@ module sfu_fft_seq #(
         for (j = 0; j < INDEX_W; j = j + 1) reversed[j] = index[INDEX_W-1-j];
         if (forward) kept = reversed << (bit_pos + 1'b1);
         else kept = index << (PASS_MULT - bit_pos);
-        twiddle_exp[i*TW_EXP_W+:TW_EXP_W] = kept[INDEX_W-1:1];
+        twiddle_exp[i*FFT_TW_EXP_W+:FFT_TW_EXP_W] = kept[INDEX_W-1:1];
       end
     end
   endfunction
 
   // pass and group counters
-  reg seq_run;
-  reg seq_spec;
-  reg [FFT_PASS_W-1:0] seq_pass;
-  reg [COUNT_W-1:0] seq_count;
-  reg [GAP_W-1:0] seq_gap;
+  reg fft_seq_run;
+  reg fft_seq_spec;
+  reg [FFT_PASS_W-1:0] fft_seq_pass;
+  reg [COUNT_W-1:0] fft_seq_count;
+  reg [GAP_W-1:0] fft_seq_gap;
 
   // The pass decode is registered beside the pass counter, because the
   // twiddle exponents behind it missed the clock when decoded in the issue
   // cycle.
-  reg [FFT_PASS_W-1:0] seq_bit;
-  reg [FFT_PASS_W-1:0] seq_base;
-  reg seq_forward;
+  reg [FFT_PASS_W-1:0] fft_seq_bit;
+  reg [FFT_PASS_W-1:0] fft_seq_base;
+  reg fft_seq_forward;
 
-  wire seq_issue = seq_run && (seq_gap == {GAP_W{1'b0}});
-  wire seq_mult = (seq_pass == PASS_MULT);
-  wire seq_pass_end = seq_mult ? (seq_count == COUNT_LAST_MULT) : (seq_count == COUNT_LAST);
-  wire seq_last_pass = seq_spec ? (seq_pass == PASS_LAST_SPEC) : (seq_pass == PASS_LAST_FRAME);
-  wire seq_issue_last = seq_issue && seq_pass_end && seq_last_pass;
+  wire fft_seq_issue = fft_seq_run && (fft_seq_gap == {GAP_W{1'b0}});
+  wire fft_seq_mult = (fft_seq_pass == PASS_MULT);
+  wire fft_seq_pass_end = fft_seq_mult ? (fft_seq_count == COUNT_LAST_MULT) : (fft_seq_count == COUNT_LAST);
+  wire fft_seq_last_pass = fft_seq_spec ? (fft_seq_pass == PASS_LAST_SPEC) : (fft_seq_pass == PASS_LAST_FRAME);
+  wire fft_seq_issue_last = fft_seq_issue && fft_seq_pass_end && fft_seq_last_pass;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq_run <= 1'b0;
-      seq_spec <= 1'b0;
-      seq_pass <= {FFT_PASS_W{1'b0}};
-      seq_count <= {COUNT_W{1'b0}};
-      seq_gap <= {GAP_W{1'b0}};
-      seq_bit <= pass_bit({FFT_PASS_W{1'b0}});
-      seq_base <= pass_base({FFT_PASS_W{1'b0}});
-      seq_forward <= 1'b1;
+      fft_seq_run <= 1'b0;
+      fft_seq_spec <= 1'b0;
+      fft_seq_pass <= {FFT_PASS_W{1'b0}};
+      fft_seq_count <= {COUNT_W{1'b0}};
+      fft_seq_gap <= {GAP_W{1'b0}};
+      fft_seq_bit <= pass_bit({FFT_PASS_W{1'b0}});
+      fft_seq_base <= pass_base({FFT_PASS_W{1'b0}});
+      fft_seq_forward <= 1'b1;
     end else if (fft_abort) begin
-      seq_run <= 1'b0;
+      fft_seq_run <= 1'b0;
     end else if (fft_frame_start || fft_spec_start) begin
-      seq_run <= 1'b1;
-      seq_spec <= fft_spec_start;
-      seq_pass <= {FFT_PASS_W{1'b0}};
-      seq_count <= {COUNT_W{1'b0}};
-      seq_gap <= {GAP_W{1'b0}};
-      seq_bit <= pass_bit({FFT_PASS_W{1'b0}});
-      seq_base <= pass_base({FFT_PASS_W{1'b0}});
-      seq_forward <= 1'b1;
-    end else if (seq_run) begin
-      if (!seq_issue) begin
-        seq_gap <= seq_gap - 1'b1;
-      end else if (seq_pass_end) begin
-        seq_count <= {COUNT_W{1'b0}};
-        seq_gap   <= GAP_CYCLES;
-        if (seq_last_pass) begin
-          seq_run <= 1'b0;
+      fft_seq_run <= 1'b1;
+      fft_seq_spec <= fft_spec_start;
+      fft_seq_pass <= {FFT_PASS_W{1'b0}};
+      fft_seq_count <= {COUNT_W{1'b0}};
+      fft_seq_gap <= {GAP_W{1'b0}};
+      fft_seq_bit <= pass_bit({FFT_PASS_W{1'b0}});
+      fft_seq_base <= pass_base({FFT_PASS_W{1'b0}});
+      fft_seq_forward <= 1'b1;
+    end else if (fft_seq_run) begin
+      if (!fft_seq_issue) begin
+        fft_seq_gap <= fft_seq_gap - 1'b1;
+      end else if (fft_seq_pass_end) begin
+        fft_seq_count <= {COUNT_W{1'b0}};
+        fft_seq_gap   <= GAP_CYCLES;
+        if (fft_seq_last_pass) begin
+          fft_seq_run <= 1'b0;
         end else begin
-          seq_pass <= seq_pass + 1'b1;
-          seq_bit <= pass_bit(seq_pass + 1'b1);
-          seq_base <= pass_base(seq_pass + 1'b1);
-          seq_forward <= (seq_pass + 1'b1) < PASS_MULT;
+          fft_seq_pass <= fft_seq_pass + 1'b1;
+          fft_seq_bit <= pass_bit(fft_seq_pass + 1'b1);
+          fft_seq_base <= pass_base(fft_seq_pass + 1'b1);
+          fft_seq_forward <= (fft_seq_pass + 1'b1) < PASS_MULT;
         end
       end else begin
-        seq_count <= seq_count + 1'b1;
+        fft_seq_count <= fft_seq_count + 1'b1;
       end
     end
   end
@@ -252,14 +280,14 @@ module sfu_fft_seq #(
   // half so that its eight points always reach the upper butterfly inputs.
   // Only the low bits of the paired index bit set the rotation.
   // verilator lint_off UNUSEDSIGNAL
-  wire [FFT_PASS_W-1:0] rd_bit = seq_bit;
-  wire [FFT_PASS_W-1:0] wr_bit;
+  wire [FFT_PASS_W-1:0] fft_rd_bit = fft_seq_bit;
+  wire [FFT_PASS_W-1:0] fft_wr_bit;
   // verilator lint_on UNUSEDSIGNAL
-  wire [FFT_PASS_W-1:0] rd_base = seq_base;
-  wire [GROUP_W-1:0] rd_group = pass_group(seq_pass, seq_count);
-  wire [INDEX_W-1:0] rd_index = group_index(rd_group, rd_base);
-  wire [BANK_SEL_W-1:0] rd_xor = digit_xor(rd_index);
-  wire [BANKS-1:0] rd_half_banks = seq_count[0] ^ rd_xor[3] ? UPPER_BANKS : LOWER_BANKS;
+  wire [FFT_PASS_W-1:0] fft_rd_base = fft_seq_base;
+  wire [GROUP_W-1:0] fft_rd_group = pass_group(fft_seq_pass, fft_seq_count);
+  wire [INDEX_W-1:0] fft_rd_index = group_index(fft_rd_group, fft_rd_base);
+  wire [BANK_SEL_W-1:0] fft_rd_xor = digit_xor(fft_rd_index);
+  wire [BANKS-1:0] fft_rd_half_banks = fft_seq_count[0] ^ fft_rd_xor[3] ? UPPER_BANKS : LOWER_BANKS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,93 +305,93 @@ module sfu_fft_seq #(
       fft_halve_s0     <= 1'b0;
       fft_spec_cap_s0  <= 1'b0;
       fft_group_s0     <= {GROUP_W{1'b0}};
-      fft_tw_exp_s0    <= {FFT_BFLY * TW_EXP_W{1'b0}};
+      fft_tw_exp_s0    <= {FFT_BFLY * FFT_TW_EXP_W{1'b0}};
     end else begin
-      fft_rd_en_s0 <= (seq_issue && !fft_abort) ? (seq_mult ? rd_half_banks : {BANKS{1'b1}}) :
+      fft_rd_en_s0 <= (fft_seq_issue && !fft_abort) ? (fft_seq_mult ? fft_rd_half_banks : {BANKS{1'b1}}) :
           {BANKS{1'b0}};
-      fft_rd_addr_s0 <= bank_addr(rd_index, rd_base, rd_xor);
-      fft_rd_rot_s0 <= rd_bit[1:0] + 2'd1;
-      fft_rd_xor_s0 <= rd_xor ^ ((seq_mult && !seq_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
-      fft_rd_pass_s0 <= seq_pass;
-      fft_from_acc_s0 <= seq_issue && !fft_abort && !seq_spec && (seq_pass == 0);
-      fft_from_code_s0 <= seq_issue && !fft_abort && seq_spec && (seq_pass == 0);
-      fft_acc_last_s0 <= seq_issue && !fft_abort && !seq_spec && (seq_pass == 0) && seq_pass_end;
-      fft_mult_s0 <= seq_mult;
-      fft_half_s0 <= seq_count[0];
-      fft_inverse_s0 <= seq_pass > PASS_MULT;
-      fft_halve_s0 <= seq_pass <= PASS_MULT;
-      fft_spec_cap_s0 <= seq_issue && !fft_abort && seq_spec && (seq_pass == PASS_LAST_SPEC);
-      fft_group_s0 <= rd_group;
-      fft_tw_exp_s0 <= twiddle_exp(rd_index, seq_bit, seq_base, seq_forward);
+      fft_rd_addr_s0 <= bank_addr(fft_rd_index, fft_rd_base, fft_rd_xor);
+      fft_rd_rot_s0 <= fft_rd_bit[1:0] + 2'd1;
+      fft_rd_xor_s0 <= fft_rd_xor ^ ((fft_seq_mult && !fft_seq_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
+      fft_rd_pass_s0 <= fft_seq_pass;
+      fft_from_acc_s0 <= fft_seq_issue && !fft_abort && !fft_seq_spec && (fft_seq_pass == 0);
+      fft_from_code_s0 <= fft_seq_issue && !fft_abort && fft_seq_spec && (fft_seq_pass == 0);
+      fft_acc_last_s0 <= fft_seq_issue && !fft_abort && !fft_seq_spec && (fft_seq_pass == 0) && fft_seq_pass_end;
+      fft_mult_s0 <= fft_seq_mult;
+      fft_half_s0 <= fft_seq_count[0];
+      fft_inverse_s0 <= fft_seq_pass > PASS_MULT;
+      fft_halve_s0 <= fft_seq_pass <= PASS_MULT;
+      fft_spec_cap_s0 <= fft_seq_issue && !fft_abort && fft_seq_spec && (fft_seq_pass == PASS_LAST_SPEC);
+      fft_group_s0 <= fft_rd_group;
+      fft_tw_exp_s0 <= twiddle_exp(fft_rd_index, fft_seq_bit, fft_seq_base, fft_seq_forward);
     end
   end
 
   // counters delayed to the write side
-  reg [WR_DELAY-1:0] dly_valid;
-  reg [WR_DELAY-1:0] dly_last;
-  reg [WR_DELAY-1:0] dly_spec;
-  reg [WR_DELAY*FFT_PASS_W-1:0] dly_pass;
-  reg [WR_DELAY*COUNT_W-1:0] dly_count;
+  reg [WR_DELAY-1:0] fft_delay_valid;
+  reg [WR_DELAY-1:0] fft_delay_last;
+  reg [WR_DELAY-1:0] fft_delay_spec;
+  reg [WR_DELAY*FFT_PASS_W-1:0] fft_delay_pass;
+  reg [WR_DELAY*COUNT_W-1:0] fft_delay_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dly_valid <= {WR_DELAY{1'b0}};
-      dly_last  <= {WR_DELAY{1'b0}};
-      dly_spec  <= {WR_DELAY{1'b0}};
-      dly_pass  <= {WR_DELAY * FFT_PASS_W{1'b0}};
-      dly_count <= {WR_DELAY * COUNT_W{1'b0}};
+      fft_delay_valid <= {WR_DELAY{1'b0}};
+      fft_delay_last  <= {WR_DELAY{1'b0}};
+      fft_delay_spec  <= {WR_DELAY{1'b0}};
+      fft_delay_pass  <= {WR_DELAY * FFT_PASS_W{1'b0}};
+      fft_delay_count <= {WR_DELAY * COUNT_W{1'b0}};
     end else if (fft_abort) begin
-      dly_valid <= {WR_DELAY{1'b0}};
-      dly_last  <= {WR_DELAY{1'b0}};
+      fft_delay_valid <= {WR_DELAY{1'b0}};
+      fft_delay_last  <= {WR_DELAY{1'b0}};
     end else begin
-      dly_valid <= {dly_valid[WR_DELAY-2:0], seq_issue};
-      dly_last  <= {dly_last[WR_DELAY-2:0], seq_issue_last};
-      dly_spec  <= {dly_spec[WR_DELAY-2:0], seq_spec};
-      dly_pass  <= {dly_pass[(WR_DELAY-1)*FFT_PASS_W-1:0], seq_pass};
-      dly_count <= {dly_count[(WR_DELAY-1)*COUNT_W-1:0], seq_count};
+      fft_delay_valid <= {fft_delay_valid[WR_DELAY-2:0], fft_seq_issue};
+      fft_delay_last  <= {fft_delay_last[WR_DELAY-2:0], fft_seq_issue_last};
+      fft_delay_spec  <= {fft_delay_spec[WR_DELAY-2:0], fft_seq_spec};
+      fft_delay_pass  <= {fft_delay_pass[(WR_DELAY-1)*FFT_PASS_W-1:0], fft_seq_pass};
+      fft_delay_count <= {fft_delay_count[(WR_DELAY-1)*COUNT_W-1:0], fft_seq_count};
     end
   end
 
-  wire wr_valid = dly_valid[WR_DELAY-1];
-  wire [FFT_PASS_W-1:0] wr_pass = dly_pass[(WR_DELAY-1)*FFT_PASS_W+:FFT_PASS_W];
-  wire [COUNT_W-1:0] wr_count = dly_count[(WR_DELAY-1)*COUNT_W+:COUNT_W];
-  assign wr_bit = pass_bit(wr_pass);
-  wire [FFT_PASS_W-1:0] wr_base = pass_base(wr_pass);
-  wire [GROUP_W-1:0] wr_group = pass_group(wr_pass, wr_count);
-  wire [INDEX_W-1:0] wr_index = group_index(wr_group, wr_base);
-  wire [BANK_SEL_W-1:0] wr_xor = digit_xor(wr_index);
-  wire [BANKS-1:0] wr_half_banks = wr_count[0] ^ wr_xor[3] ? UPPER_BANKS : LOWER_BANKS;
-  wire wr_mult = (wr_pass == PASS_MULT);
+  wire fft_wr_valid = fft_delay_valid[WR_DELAY-1];
+  wire [FFT_PASS_W-1:0] fft_wr_pass = fft_delay_pass[(WR_DELAY-1)*FFT_PASS_W+:FFT_PASS_W];
+  wire [COUNT_W-1:0] fft_wr_count = fft_delay_count[(WR_DELAY-1)*COUNT_W+:COUNT_W];
+  assign fft_wr_bit = pass_bit(fft_wr_pass);
+  wire [FFT_PASS_W-1:0] fft_wr_base = pass_base(fft_wr_pass);
+  wire [GROUP_W-1:0] fft_wr_group = pass_group(fft_wr_pass, fft_wr_count);
+  wire [INDEX_W-1:0] fft_wr_index = group_index(fft_wr_group, fft_wr_base);
+  wire [BANK_SEL_W-1:0] fft_wr_xor = digit_xor(fft_wr_index);
+  wire [BANKS-1:0] fft_wr_half_banks = fft_wr_count[0] ^ fft_wr_xor[3] ? UPPER_BANKS : LOWER_BANKS;
+  wire fft_wr_mult = (fft_wr_pass == PASS_MULT);
 
   // write side
-  reg seq_last_s9;
-  reg seq_last_s10;
+  reg fft_seq_last_s9;
+  reg fft_seq_last_s10;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fft_wr_en_s9    <= {BANKS{1'b0}};
-      fft_wr_addr_s9  <= {BANKS * BANK_AW{1'b0}};
-      fft_wr_rot_s9   <= 2'd0;
-      fft_wr_xor_s9   <= {BANK_SEL_W{1'b0}};
-      fft_wr_pass_s9  <= {FFT_PASS_W{1'b0}};
-      fft_wr_frame_s9 <= 1'b0;
-      seq_last_s9     <= 1'b0;
-      seq_last_s10     <= 1'b0;
-      fft_seq_done    <= 1'b0;
-      fft_seq_busy    <= 1'b0;
+      fft_wr_en_s9     <= {BANKS{1'b0}};
+      fft_wr_addr_s9   <= {BANKS * BANK_AW{1'b0}};
+      fft_wr_rot_s9    <= 2'd0;
+      fft_wr_xor_s9    <= {BANK_SEL_W{1'b0}};
+      fft_wr_pass_s9   <= {FFT_PASS_W{1'b0}};
+      fft_wr_frame_s9  <= 1'b0;
+      fft_seq_last_s9  <= 1'b0;
+      fft_seq_last_s10 <= 1'b0;
+      fft_seq_done     <= 1'b0;
+      fft_seq_busy     <= 1'b0;
     end else begin
-      fft_wr_en_s9 <= (wr_valid && !fft_abort) ? (wr_mult ? wr_half_banks : {BANKS{1'b1}}) :
+      fft_wr_en_s9 <= (fft_wr_valid && !fft_abort) ? (fft_wr_mult ? fft_wr_half_banks : {BANKS{1'b1}}) :
           {BANKS{1'b0}};
-      fft_wr_addr_s9 <= bank_addr(wr_index, wr_base, wr_xor);
-      fft_wr_rot_s9 <= wr_bit[1:0] + 2'd1;
-      fft_wr_xor_s9 <= wr_xor ^ ((wr_mult && !wr_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
-      fft_wr_pass_s9 <= wr_pass;
-      fft_wr_frame_s9 <= !dly_spec[WR_DELAY-1];
-      seq_last_s9 <= dly_last[WR_DELAY-1] && !fft_abort;
-      seq_last_s10 <= seq_last_s9 && !fft_abort;
-      fft_seq_done <= seq_last_s10 && !fft_abort;
+      fft_wr_addr_s9 <= bank_addr(fft_wr_index, fft_wr_base, fft_wr_xor);
+      fft_wr_rot_s9 <= fft_wr_bit[1:0] + 2'd1;
+      fft_wr_xor_s9 <= fft_wr_xor ^ ((fft_wr_mult && !fft_wr_count[0]) ? TOP_BANK_BIT : {BANK_SEL_W{1'b0}});
+      fft_wr_pass_s9 <= fft_wr_pass;
+      fft_wr_frame_s9 <= !fft_delay_spec[WR_DELAY-1];
+      fft_seq_last_s9 <= fft_delay_last[WR_DELAY-1] && !fft_abort;
+      fft_seq_last_s10 <= fft_seq_last_s9 && !fft_abort;
+      fft_seq_done <= fft_seq_last_s10 && !fft_abort;
       if (fft_frame_start || fft_spec_start) fft_seq_busy <= 1'b1;
-      else if (fft_abort || seq_last_s10) fft_seq_busy <= 1'b0;
+      else if (fft_abort || fft_seq_last_s10) fft_seq_busy <= 1'b0;
     end
   end
 

@@ -4,18 +4,14 @@ module sfu_fft_spectrum #(
     parameter FFT_N = 1024,
     parameter ACC_WIDTH = 20
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // capture from the butterflies, four values of one group
-    input wire spec_cap_s9,
-    input wire [$clog2(FFT_N)-5:0] spec_cap_group_s9,
-    input wire [4*48-1:0] spec_cap_data_s9,
-
-    // table read, data the cycle after
-    input wire spec_rd_en_s0,
-    input wire [$clog2(FFT_N)-5:0] spec_rd_group_s0,
-    output wire [4*36-1:0] spec_rd_data_s1
+    clk,
+    rst_n,
+    fft_spec_cap_s9,
+    fft_spec_cap_group_s9,
+    fft_spec_cap_data_s9,
+    fft_spec_rd_en_s0,
+    fft_spec_rd_group_s0,
+    fft_spec_rd_data_s1
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -24,7 +20,19 @@ module sfu_fft_spectrum #(
   `include "sfu_fft.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam SPEC_WORD_W = 2 * FFT_SPEC_W;
+  input wire clk;
+  input wire rst_n;
+
+  // capture from the butterflies, four values of one group
+  input wire fft_spec_cap_s9;
+  input wire [GROUP_W-1:0] fft_spec_cap_group_s9;
+  input wire [FFT_SPEC_BANKS*CIR_WORD_W-1:0] fft_spec_cap_data_s9;
+
+  // table read, data the cycle after
+  input wire fft_spec_rd_en_s0;
+  input wire [GROUP_W-1:0] fft_spec_rd_group_s0;
+  output wire [FFT_SPEC_BANKS*FFT_SPEC_WORD_W-1:0] fft_spec_rd_data_s1;
+
   localparam [CIR_W-1:0] SPEC_ROUND = 1 << (FFT_SPEC_SHIFT - 1);
 
   // round to the table format
@@ -40,29 +48,29 @@ module sfu_fft_spectrum #(
     end
   endfunction
 
-  reg spec_wr_en_s10;
-  reg [GROUP_W-1:0] spec_wr_group_s10;
-  reg [FFT_SPEC_BANKS*SPEC_WORD_W-1:0] spec_wr_data_s10;
+  reg fft_spec_wr_en_s10;
+  reg [GROUP_W-1:0] fft_spec_wr_group_s10;
+  reg [FFT_SPEC_BANKS*FFT_SPEC_WORD_W-1:0] fft_spec_wr_data_s10;
 
   integer k;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      spec_wr_en_s10 <= 1'b0;
-      spec_wr_group_s10 <= {GROUP_W{1'b0}};
+      fft_spec_wr_en_s10 <= 1'b0;
+      fft_spec_wr_group_s10 <= {GROUP_W{1'b0}};
     end else begin
-      spec_wr_en_s10 <= spec_cap_s9;
-      spec_wr_group_s10 <= spec_cap_group_s9;
+      fft_spec_wr_en_s10 <= fft_spec_cap_s9;
+      fft_spec_wr_group_s10 <= fft_spec_cap_group_s9;
     end
   end
 
   always @(posedge clk) begin
     for (k = 0; k < FFT_SPEC_BANKS; k = k + 1) begin
-      spec_wr_data_s10[k*SPEC_WORD_W+:FFT_SPEC_W] <= spec_round(
-          spec_cap_data_s9[k*CIR_WORD_W+:CIR_W]
+      fft_spec_wr_data_s10[k*FFT_SPEC_WORD_W+:FFT_SPEC_W] <= spec_round(
+          fft_spec_cap_data_s9[k*CIR_WORD_W+:CIR_W]
       );
-      spec_wr_data_s10[k*SPEC_WORD_W+FFT_SPEC_W+:FFT_SPEC_W] <= spec_round(
-          spec_cap_data_s9[k*CIR_WORD_W+CIR_W+:CIR_W]
+      fft_spec_wr_data_s10[k*FFT_SPEC_WORD_W+FFT_SPEC_W+:FFT_SPEC_W] <= spec_round(
+          fft_spec_cap_data_s9[k*CIR_WORD_W+CIR_W+:CIR_W]
       );
     end
   end
@@ -75,15 +83,15 @@ module sfu_fft_spectrum #(
     for (bank = 0; bank < FFT_SPEC_BANKS; bank = bank + 1) begin : g_bank
       sfu_ram_1r1w #(
           .DEPTH(BANK_DEPTH),
-          .WIDTH(SPEC_WORD_W)
+          .WIDTH(FFT_SPEC_WORD_W)
       ) u_ram (
           .clk(clk),
-          .rd_en(spec_rd_en_s0),
-          .rd_addr(spec_rd_group_s0),
-          .rd_data(spec_rd_data_s1[bank*SPEC_WORD_W+:SPEC_WORD_W]),
-          .wr_en(spec_wr_en_s10),
-          .wr_addr(spec_wr_group_s10),
-          .wr_data(spec_wr_data_s10[bank*SPEC_WORD_W+:SPEC_WORD_W])
+          .rd_en(fft_spec_rd_en_s0),
+          .rd_addr(fft_spec_rd_group_s0),
+          .rd_data(fft_spec_rd_data_s1[bank*FFT_SPEC_WORD_W+:FFT_SPEC_WORD_W]),
+          .wr_en(fft_spec_wr_en_s10),
+          .wr_addr(fft_spec_wr_group_s10),
+          .wr_data(fft_spec_wr_data_s10[bank*FFT_SPEC_WORD_W+:FFT_SPEC_WORD_W])
       );
     end
   endgenerate

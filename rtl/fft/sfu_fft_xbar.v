@@ -4,37 +4,47 @@ module sfu_fft_xbar #(
     parameter WIDTH = 48,
     parameter TO_BANKS = 0
 ) (
-    input wire [16*WIDTH-1:0] xbar_in,
-    input wire [1:0] xbar_rot,
-    input wire [3:0] xbar_xor,
-    output wire [16*WIDTH-1:0] xbar_out
+    fft_xbar_in,
+    fft_xbar_rot,
+    fft_xbar_xor,
+    fft_xbar_out
 );
 
-  localparam PORTS = 16;
-  localparam LEVELS = 4;
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_fft.vh"
+  // verilator lint_on UNUSEDPARAM
 
-  wire [PORTS*WIDTH-1:0] swap_in;
-  wire [PORTS*WIDTH-1:0] swap_out;
-  wire [PORTS*WIDTH-1:0] rot_in;
-  wire [PORTS*WIDTH-1:0] rot_out;
-  wire [PORTS*WIDTH-1:0] level_data[0:LEVELS];
+  input wire [BANKS*WIDTH-1:0] fft_xbar_in;
+  input wire [FFT_ROT_W-1:0] fft_xbar_rot;
+  input wire [BANK_SEL_W-1:0] fft_xbar_xor;
+  output wire [BANKS*WIDTH-1:0] fft_xbar_out;
+
+  localparam PORTS = BANKS;
+  localparam LEVELS = BANK_SEL_W;
+
+  wire [PORTS*WIDTH-1:0] fft_swap_in;
+  wire [PORTS*WIDTH-1:0] fft_swap_out;
+  wire [PORTS*WIDTH-1:0] fft_rot_in;
+  wire [PORTS*WIDTH-1:0] fft_rot_out;
+  wire [PORTS*WIDTH-1:0] fft_level_data[0:LEVELS];
 
   genvar level;
   genvar port;
 
   // Lane l sits in bank rotl(l, rot) ^ xor_mask. The XOR part is four levels
   // of pairwise swaps rather than a 16:1 select per port.
-  assign level_data[0] = swap_in;
+  assign fft_level_data[0] = fft_swap_in;
   generate
     for (level = 0; level < LEVELS; level = level + 1) begin : g_level
       for (port = 0; port < PORTS; port = port + 1) begin : g_port
-        assign level_data[level+1][port*WIDTH+:WIDTH] = xbar_xor[level] ?
-            level_data[level][(port^(1<<level))*WIDTH+:WIDTH] :
-            level_data[level][port*WIDTH+:WIDTH];
+        assign fft_level_data[level+1][port*WIDTH+:WIDTH] = fft_xbar_xor[level] ?
+            fft_level_data[level][(port^(1<<level))*WIDTH+:WIDTH] :
+            fft_level_data[level][port*WIDTH+:WIDTH];
       end
     end
   endgenerate
-  assign swap_out = level_data[LEVELS];
+  assign fft_swap_out = fft_level_data[LEVELS];
 
   // rotation, lane l from position rotl(l, rot) or back
   generate
@@ -44,29 +54,29 @@ module sfu_fft_xbar #(
       localparam ROT2 = ((port << 2) | (port >> 2)) & 15;
       localparam ROT3 = TO_BANKS ? (((port << 1) | (port >> 3)) & 15) :
           (((port >> 1) | (port << 3)) & 15);
-      reg [WIDTH-1:0] picked;
+      reg [WIDTH-1:0] fft_picked;
       always @(*) begin
-        case (xbar_rot)
-          2'd0: picked = rot_in[port*WIDTH+:WIDTH];
-          2'd1: picked = rot_in[ROT1*WIDTH+:WIDTH];
-          2'd2: picked = rot_in[ROT2*WIDTH+:WIDTH];
-          default: picked = rot_in[ROT3*WIDTH+:WIDTH];
+        case (fft_xbar_rot)
+          2'd0: fft_picked = fft_rot_in[port*WIDTH+:WIDTH];
+          2'd1: fft_picked = fft_rot_in[ROT1*WIDTH+:WIDTH];
+          2'd2: fft_picked = fft_rot_in[ROT2*WIDTH+:WIDTH];
+          default: fft_picked = fft_rot_in[ROT3*WIDTH+:WIDTH];
         endcase
       end
-      assign rot_out[port*WIDTH+:WIDTH] = picked;
+      assign fft_rot_out[port*WIDTH+:WIDTH] = fft_picked;
     end
   endgenerate
 
   // read side swaps first, write side rotates first
   generate
     if (TO_BANKS) begin : g_to_banks
-      assign rot_in   = xbar_in;
-      assign swap_in  = rot_out;
-      assign xbar_out = swap_out;
+      assign fft_rot_in   = fft_xbar_in;
+      assign fft_swap_in  = fft_rot_out;
+      assign fft_xbar_out = fft_swap_out;
     end else begin : g_to_lanes
-      assign swap_in  = xbar_in;
-      assign rot_in   = swap_out;
-      assign xbar_out = rot_out;
+      assign fft_swap_in  = fft_xbar_in;
+      assign fft_rot_in   = fft_swap_out;
+      assign fft_xbar_out = fft_rot_out;
     end
   endgenerate
 

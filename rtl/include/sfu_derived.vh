@@ -11,3 +11,4 @@ localparam INDEX_W = LOG2N;
 localparam POS_W = LOG2N + 6;
 localparam ACC_WORD_W = 2 * ACC_WIDTH;
 localparam CIR_WORD_W = 2 * CIR_W;
+localparam FFT_TW_EXP_W = LOG2N - 1;

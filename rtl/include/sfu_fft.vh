@@ -22,6 +22,7 @@ localparam FFT_PROD_W = CIR_W + 2;
 localparam FFT_SPEC_W = 18;
 localparam FFT_SPEC_SHIFT = 4;
 localparam FFT_SPEC_BANKS = 4;
+localparam FFT_SPEC_WORD_W = 2 * FFT_SPEC_W;
 
 // data format, every input component below 2^FFT_IN_TOP
 localparam FFT_WORD_W = 2 * CIR_W;
