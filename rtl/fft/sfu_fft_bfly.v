@@ -53,6 +53,8 @@ module sfu_fft_bfly (
   localparam LOW_TOP_W = LOW_W + TW_HIGH_W + 1;
   localparam LOW_BOTTOM_W = FFT_MUL_SPLIT + TW_SPLIT + 2;
   localparam TW_BOTTOM_W = TW_SPLIT / 2;
+  localparam TW_UPPER_W = TW_HIGH_W / 2;
+  localparam TW_TOP_W = TW_HIGH_W - TW_UPPER_W;
   localparam TW_MIDDLE_W = TW_SPLIT - TW_BOTTOM_W;
   localparam SPLIT_LOW_W = SUM_W / 2;
   localparam SPLIT_HIGH_W = SUM_W - SPLIT_LOW_W;
@@ -142,6 +144,10 @@ module sfu_fft_bfly (
   reg signed [LOW_W-1:0] fft_ii_low_top_b_s3;
   reg signed [LOW_W-1:0] fft_ri_low_top_b_s3;
   reg signed [LOW_W-1:0] fft_ir_low_top_b_s3;
+  reg [FFT_MUL_SPLIT-1:0] fft_rr_low_upper_b_s3;
+  reg [FFT_MUL_SPLIT-1:0] fft_ii_low_upper_b_s3;
+  reg [FFT_MUL_SPLIT-1:0] fft_ri_low_upper_b_s3;
+  reg [FFT_MUL_SPLIT-1:0] fft_ir_low_upper_b_s3;
   reg [FFT_MUL_SPLIT-1:0] fft_rr_low_middle_b_s3;
   reg [FFT_MUL_SPLIT-1:0] fft_ii_low_middle_b_s3;
   reg [FFT_MUL_SPLIT-1:0] fft_ri_low_middle_b_s3;
@@ -158,10 +164,14 @@ module sfu_fft_bfly (
   reg signed [TW_LOW_W-1:0] fft_ii_high_bottom_w_s3;
   reg signed [TW_LOW_W-1:0] fft_ri_high_bottom_w_s3;
   reg signed [TW_LOW_W-1:0] fft_ir_high_bottom_w_s3;
-  reg signed [TW_HIGH_W-1:0] fft_rr_low_top_w_s3;
-  reg signed [TW_HIGH_W-1:0] fft_ii_low_top_w_s3;
-  reg signed [TW_HIGH_W-1:0] fft_ri_low_top_w_s3;
-  reg signed [TW_HIGH_W-1:0] fft_ir_low_top_w_s3;
+  reg signed [TW_TOP_W-1:0] fft_rr_low_top_w_s3;
+  reg signed [TW_TOP_W-1:0] fft_ii_low_top_w_s3;
+  reg signed [TW_TOP_W-1:0] fft_ri_low_top_w_s3;
+  reg signed [TW_TOP_W-1:0] fft_ir_low_top_w_s3;
+  reg [TW_UPPER_W-1:0] fft_rr_low_upper_w_s3;
+  reg [TW_UPPER_W-1:0] fft_ii_low_upper_w_s3;
+  reg [TW_UPPER_W-1:0] fft_ri_low_upper_w_s3;
+  reg [TW_UPPER_W-1:0] fft_ir_low_upper_w_s3;
   reg [TW_MIDDLE_W-1:0] fft_rr_low_middle_w_s3;
   reg [TW_MIDDLE_W-1:0] fft_ii_low_middle_w_s3;
   reg [TW_MIDDLE_W-1:0] fft_ri_low_middle_w_s3;
@@ -185,6 +195,10 @@ module sfu_fft_bfly (
     fft_ii_low_top_b_s3 <= fft_b_im_low_s2;
     fft_ri_low_top_b_s3 <= fft_b_re_low_s2;
     fft_ir_low_top_b_s3 <= fft_b_im_low_s2;
+    fft_rr_low_upper_b_s3 <= fft_b_s2[FFT_MUL_SPLIT-1:0];
+    fft_ii_low_upper_b_s3 <= fft_b_s2[CIR_W+FFT_MUL_SPLIT-1:CIR_W];
+    fft_ri_low_upper_b_s3 <= fft_b_s2[FFT_MUL_SPLIT-1:0];
+    fft_ir_low_upper_b_s3 <= fft_b_s2[CIR_W+FFT_MUL_SPLIT-1:CIR_W];
     fft_rr_low_middle_b_s3 <= fft_b_s2[FFT_MUL_SPLIT-1:0];
     fft_ii_low_middle_b_s3 <= fft_b_s2[CIR_W+FFT_MUL_SPLIT-1:CIR_W];
     fft_ri_low_middle_b_s3 <= fft_b_s2[FFT_MUL_SPLIT-1:0];
@@ -202,10 +216,14 @@ module sfu_fft_bfly (
     fft_ii_high_bottom_w_s3 <= fft_w_im_neg_low_s2;
     fft_ri_high_bottom_w_s3 <= fft_w_im_low_s2;
     fft_ir_high_bottom_w_s3 <= fft_w_re_neg_low_s2;
-    fft_rr_low_top_w_s3 <= fft_w_re_high_s2;
-    fft_ii_low_top_w_s3 <= fft_w_im_neg_high_s2;
-    fft_ri_low_top_w_s3 <= fft_w_im_high_s2;
-    fft_ir_low_top_w_s3 <= fft_w_re_neg_high_s2;
+    fft_rr_low_top_w_s3 <= fft_tw_re_s2[FFT_TW_W-1:FFT_TW_W-TW_TOP_W];
+    fft_ii_low_top_w_s3 <= fft_tw_im_neg_s2[FFT_TW_W-1:FFT_TW_W-TW_TOP_W];
+    fft_ri_low_top_w_s3 <= fft_tw_im_s2[FFT_TW_W-1:FFT_TW_W-TW_TOP_W];
+    fft_ir_low_top_w_s3 <= fft_tw_re_neg_s2[FFT_TW_W-1:FFT_TW_W-TW_TOP_W];
+    fft_rr_low_upper_w_s3 <= fft_tw_re_s2[TW_SPLIT+TW_UPPER_W-1:TW_SPLIT];
+    fft_ii_low_upper_w_s3 <= fft_tw_im_neg_s2[TW_SPLIT+TW_UPPER_W-1:TW_SPLIT];
+    fft_ri_low_upper_w_s3 <= fft_tw_im_s2[TW_SPLIT+TW_UPPER_W-1:TW_SPLIT];
+    fft_ir_low_upper_w_s3 <= fft_tw_re_neg_s2[TW_SPLIT+TW_UPPER_W-1:TW_SPLIT];
     fft_rr_low_middle_w_s3 <= fft_tw_re_s2[TW_SPLIT-1:TW_BOTTOM_W];
     fft_ii_low_middle_w_s3 <= fft_tw_im_neg_s2[TW_SPLIT-1:TW_BOTTOM_W];
     fft_ri_low_middle_w_s3 <= fft_tw_im_s2[TW_SPLIT-1:TW_BOTTOM_W];
@@ -218,9 +236,10 @@ module sfu_fft_bfly (
 
   // quarter products
   // Both operands are split, because a product with the whole twiddle missed
-  // the clock at the slow corner. The low data half meets the low twiddle
-  // half in two parts (middle and bottom), because that unsigned product was
-  // still the slowest. The ii and ir products hold -b_im*w_im and -b_im*w_re.
+  // the clock at the slow corner. The low data half meets the twiddle in four
+  // parts (top, upper, middle and bottom), because its products with the two
+  // twiddle halves were still the slowest. The ii and ir products hold
+  // -b_im*w_im and -b_im*w_re.
   reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] fft_rr_high_top_s4;
   reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] fft_ii_high_top_s4;
   reg signed [FFT_MUL_HIGH_W+TW_HIGH_W-1:0] fft_ri_high_top_s4;
@@ -229,10 +248,14 @@ module sfu_fft_bfly (
   reg signed [FFT_MUL_HIGH_W+TW_LOW_W-1:0] fft_ii_high_bottom_s4;
   reg signed [FFT_MUL_HIGH_W+TW_LOW_W-1:0] fft_ri_high_bottom_s4;
   reg signed [FFT_MUL_HIGH_W+TW_LOW_W-1:0] fft_ir_high_bottom_s4;
-  reg signed [LOW_W+TW_HIGH_W-1:0] fft_rr_low_top_s4;
-  reg signed [LOW_W+TW_HIGH_W-1:0] fft_ii_low_top_s4;
-  reg signed [LOW_W+TW_HIGH_W-1:0] fft_ri_low_top_s4;
-  reg signed [LOW_W+TW_HIGH_W-1:0] fft_ir_low_top_s4;
+  reg signed [LOW_W+TW_TOP_W-1:0] fft_rr_low_top_s4;
+  reg signed [LOW_W+TW_TOP_W-1:0] fft_ii_low_top_s4;
+  reg signed [LOW_W+TW_TOP_W-1:0] fft_ri_low_top_s4;
+  reg signed [LOW_W+TW_TOP_W-1:0] fft_ir_low_top_s4;
+  reg [FFT_MUL_SPLIT+TW_UPPER_W-1:0] fft_rr_low_upper_s4;
+  reg [FFT_MUL_SPLIT+TW_UPPER_W-1:0] fft_ii_low_upper_s4;
+  reg [FFT_MUL_SPLIT+TW_UPPER_W-1:0] fft_ri_low_upper_s4;
+  reg [FFT_MUL_SPLIT+TW_UPPER_W-1:0] fft_ir_low_upper_s4;
   reg [FFT_MUL_SPLIT+TW_MIDDLE_W-1:0] fft_rr_low_middle_s4;
   reg [FFT_MUL_SPLIT+TW_MIDDLE_W-1:0] fft_ii_low_middle_s4;
   reg [FFT_MUL_SPLIT+TW_MIDDLE_W-1:0] fft_ri_low_middle_s4;
@@ -255,6 +278,10 @@ module sfu_fft_bfly (
     fft_ii_low_top_s4 <= fft_ii_low_top_b_s3 * fft_ii_low_top_w_s3;
     fft_ri_low_top_s4 <= fft_ri_low_top_b_s3 * fft_ri_low_top_w_s3;
     fft_ir_low_top_s4 <= fft_ir_low_top_b_s3 * fft_ir_low_top_w_s3;
+    fft_rr_low_upper_s4 <= fft_rr_low_upper_b_s3 * fft_rr_low_upper_w_s3;
+    fft_ii_low_upper_s4 <= fft_ii_low_upper_b_s3 * fft_ii_low_upper_w_s3;
+    fft_ri_low_upper_s4 <= fft_ri_low_upper_b_s3 * fft_ri_low_upper_w_s3;
+    fft_ir_low_upper_s4 <= fft_ir_low_upper_b_s3 * fft_ir_low_upper_w_s3;
     fft_rr_low_middle_s4 <= fft_rr_low_middle_b_s3 * fft_rr_low_middle_w_s3;
     fft_ii_low_middle_s4 <= fft_ii_low_middle_b_s3 * fft_ii_low_middle_w_s3;
     fft_ri_low_middle_s4 <= fft_ri_low_middle_b_s3 * fft_ri_low_middle_w_s3;
@@ -283,8 +310,16 @@ module sfu_fft_bfly (
     fft_im_high_top_s5 <= fft_ri_high_top_s4 - fft_ir_high_top_s4;
     fft_re_high_bottom_s5 <= fft_rr_high_bottom_s4 + fft_ii_high_bottom_s4;
     fft_im_high_bottom_s5 <= fft_ri_high_bottom_s4 - fft_ir_high_bottom_s4;
-    fft_re_low_top_s5 <= fft_rr_low_top_s4 + fft_ii_low_top_s4;
-    fft_im_low_top_s5 <= fft_ri_low_top_s4 - fft_ir_low_top_s4;
+    fft_re_low_top_s5 <= (fft_rr_low_top_s4 <<< TW_UPPER_W) + $signed(
+        {1'b0, fft_rr_low_upper_s4}
+    ) + (fft_ii_low_top_s4 <<< TW_UPPER_W) + $signed(
+        {1'b0, fft_ii_low_upper_s4}
+    );
+    fft_im_low_top_s5 <= (fft_ri_low_top_s4 <<< TW_UPPER_W) + $signed(
+        {1'b0, fft_ri_low_upper_s4}
+    ) - (fft_ir_low_top_s4 <<< TW_UPPER_W) - $signed(
+        {1'b0, fft_ir_low_upper_s4}
+    );
     fft_re_low_bottom_s5 <= (fft_rr_low_middle_s4 << TW_BOTTOM_W) + fft_rr_low_bottom_s4 +
         (fft_ii_low_middle_s4 << TW_BOTTOM_W) + fft_ii_low_bottom_s4;
     fft_im_low_bottom_s5 <= (fft_ri_low_middle_s4 << TW_BOTTOM_W) + fft_ri_low_bottom_s4 -
