@@ -8,9 +8,9 @@ free_n128
 
 [options]
 mode bmc
-n64: depth 585
-n128: depth 794
-n256: depth 1169
+n64: depth 606
+n128: depth 818
+n256: depth 1196
 free_n64: depth 115
 free_n128: depth 78
 
@@ -18,9 +18,9 @@ free_n128: depth 78
 abc bmc3
 
 [script]
-n64: read_slang -I. -G FFT_N=64 -G SCRIPTED=1 -G ABORT_CYCLE=146 -G CHECK_CYCLE=583 --top sfu_fft_sched_formal -f files.f
-n128: read_slang -I. -G FFT_N=128 -G SCRIPTED=1 -G ABORT_CYCLE=203 -G CHECK_CYCLE=792 --top sfu_fft_sched_formal -f files.f
-n256: read_slang -I. -G FFT_N=256 -G SCRIPTED=1 -G ABORT_CYCLE=306 -G CHECK_CYCLE=1167 --top sfu_fft_sched_formal -f files.f
+n64: read_slang -I. -G FFT_N=64 -G SCRIPTED=1 -G ABORT_CYCLE=167 -G CHECK_CYCLE=604 --top sfu_fft_sched_formal -f files.f
+n128: read_slang -I. -G FFT_N=128 -G SCRIPTED=1 -G ABORT_CYCLE=227 -G CHECK_CYCLE=816 --top sfu_fft_sched_formal -f files.f
+n256: read_slang -I. -G FFT_N=256 -G SCRIPTED=1 -G ABORT_CYCLE=333 -G CHECK_CYCLE=1194 --top sfu_fft_sched_formal -f files.f
 free_n64: read_slang -I. -G FFT_N=64 --top sfu_fft_sched_formal -f files.f
 free_n128: read_slang -I. -G FFT_N=128 --top sfu_fft_sched_formal -f files.f
 prep -top sfu_fft_sched_formal
