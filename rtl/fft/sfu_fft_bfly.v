@@ -129,8 +129,8 @@ module sfu_fft_bfly (
   endfunction
 
   // multiplier operands
-  // Every quarter product takes its own pair of operand registers, because
-  // shared operand registers left the products too little of the cycle. The
+  // Every product takes its own pair of operand registers, because shared
+  // operand registers left the products too little of the cycle. The
   // attribute keeps synthesis from merging the copies.
   reg signed [FFT_MUL_HIGH_W-1:0] fft_rr_high_top_b_s3;
   reg signed [FFT_MUL_HIGH_W-1:0] fft_ii_high_top_b_s3;
@@ -293,8 +293,9 @@ module sfu_fft_bfly (
   end
 
 
-  // sums of the quarter products with equal weight
-  // The products of the two low halves are unsigned, so they widen by a zero.
+  // sums per twiddle half
+  // The products with an unsigned twiddle part of the low data half widen by
+  // a zero.
   reg signed [HIGH_TOP_W-1:0] fft_re_high_top_s5;
   reg signed [HIGH_TOP_W-1:0] fft_im_high_top_s5;
   reg signed [HIGH_BOTTOM_W-1:0] fft_re_high_bottom_s5;
