@@ -33,11 +33,12 @@ Pass schedule of the engine
 ---------------------------
 
 ``fft_sched.sby`` runs the whole ``sfu_fft`` with its real pipeline, so the
-write side is the bank write port itself (``bank_wr_en_s7``), seven cycles
-(``FFT_LAT``) after the read issue, and the idle cycles between passes are
-the RTL's own. The datapath has no path to the assertions and drops out of
-the model. The harness ``sfu_fft_sched_props.sv`` is bound into ``sfu_fft``,
-and ``sfu_fft_sched_formal.sv`` is the top that drives its inputs.
+write side is the bank write port itself (``fft_bank_wr_en_s10``), ten
+cycles (``FFT_LAT``) after the read issue, and the idle cycles between
+passes are the RTL's own. The datapath has no path to the assertions and
+drops out of the model. The harness ``sfu_fft_sched_props.sv`` is bound into
+``sfu_fft``, and ``sfu_fft_sched_formal.sv`` is the top that drives its
+inputs.
 
 Instead of tracking all N points, the harness watches one point that the
 solver picks freely at the start and keeps fixed. For that point it records
@@ -52,7 +53,8 @@ watched point is arbitrary, a passing proof holds for every point.
 A read in the same cycle as the write it depends on counts as too early,
 because the register-file macro returns an undefined word then. This is why
 the sequencer inserts max(0, FFT_LAT + 1 - N/32) idle cycles between passes
-(6 at N = 64, 4 at 128 and none from 256 up) rather than FFT_LAT - N/32.
+(9 at N = 64, 7 at 128, 3 at 256 and none from 512 up) rather than
+FFT_LAT - N/32.
 
 .. list-table::
    :header-rows: 1
@@ -110,40 +112,45 @@ The fixed run lengths, from the start cycle to the cycle of
      - Frame
      - Frame in the engine's testbench
    * - 64
-     - 6
-     - 63
-     - 137
+     - 9
+     - 81
+     - 176
      - not run
    * - 128
-     - 4
-     - 89
-     - 193
+     - 7
+     - 110
+     - 238
      - not run
    * - 256
-     - 0
-     - 137
-     - 297
-     - 297
+     - 3
+     - 161
+     - 348
+     - 348
    * - 512
      - 0
-     - 297
-     - 649
-     - 649
+     - 300
+     - 652
+     - 652
    * - 1,024
      - 0
-     - 649
-     - 1,417
-     - 1,417
+     - 652
+     - 1,420
+     - 1,420
 
 A frame takes (2 log2 N + 2) N/16 issue cycles, the multiply pass counting
-twice, plus the idle cycles and FFT_LAT + 2 cycles to drain.
+twice, plus the idle cycles and FFT_LAT + 2 cycles to drain. The lengths up
+to N = 256 are asserted by ``a_run_complete`` in ``make formal``, and those
+from 256 up by the same assertion of the simulation checker in ``make test``
+(``fft_unit_256``, ``fft_unit_512`` and ``fft_unit_1024``), whose testbench
+also prints the frame column.
 
 Runs
 ----
 
 The schedule proofs are bounded, while the bank groups are proved without a
-bound. The run times were measured with all tasks at once on 8 shared
-cores, and the whole run took under 4 minutes.
+bound. The run times were measured with two tasks at a time
+(``JOBS=2 make formal``) on shared cores, and the whole run took about
+6 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -158,56 +165,56 @@ cores, and the whole run took under 4 minutes.
      - 64
      - abc pdr
      - unbounded
-     - 72 s
+     - 40 s
    * - ``fft_seq_n128``
      - 128
      - abc pdr
      - unbounded
-     - 111 s
+     - 98 s
    * - ``fft_seq_n256``
      - 256
      - abc pdr
      - unbounded
-     - 159 s
+     - 115 s
    * - ``fft_sched_n64``
      - 64
      - abc bmc3
-     - 491 cycles, scripted
-     - 10 s
+     - 606 cycles, scripted
+     - 6 s
    * - ``fft_sched_n128``
      - 128
      - abc bmc3
-     - 685 cycles, scripted
-     - 13 s
+     - 818 cycles, scripted
+     - 6 s
    * - ``fft_sched_n256``
      - 256
      - abc bmc3
-     - 1,045 cycles, scripted
-     - 16 s
+     - 1,196 cycles, scripted
+     - 7 s
    * - ``fft_sched_free_n64``
      - 64
      - abc bmc3
-     - 100 cycles, free inputs
-     - 224 s
+     - 115 cycles, free inputs
+     - 197 s
    * - ``fft_sched_free_n128``
      - 128
      - abc bmc3
-     - 64 cycles, free inputs
-     - 228 s
+     - 78 cycles, free inputs
+     - 197 s
 
 The scripted tasks commit a code in cycle 1 and offer frames back to back
 from cycle 3, with no memory hold and no CIR read. The spectrum run starts
 in cycle 2. A receive reset in the middle of the first frame's multiply pass
-(cycles 130, 184 and 284) aborts it with writes in flight, and two whole
+(cycles 167, 227 and 333) aborts it with writes in flight, and two whole
 frames follow. The top asserts that the abort finds the engine busy and that
-two frames have completed by cycle 489, 683 and 1,043, so the bound covers a
+two frames have completed by cycle 604, 816 and 1,194, so the bound covers a
 whole spectrum run, an aborted frame and two complete frames, and the
 properties cannot pass vacuously. With every input fixed except
 the watched point, these tasks take seconds. The free tasks leave every
 input free, including the memory holds, the CIR reads and the receive
-reset. At N = 64 their 100 cycles reach through the forward passes and the
-multiply pass into the inverse passes of a first frame, and at N = 128 their
-64 cycles reach the fifth forward pass.
+reset. At N = 64 their 115 cycles reach through the forward passes and the
+multiply pass to the writes of the first inverse pass of a first frame, and
+at N = 128 their 78 cycles reach the writes of the fifth forward pass.
 
 The proofs were seen to fail on faulty copies of the sequencer. With one
 idle cycle fewer between passes, ``a_read_order`` fails at N = 64 in the
@@ -216,13 +223,15 @@ second pass. With the pass number of the write side taken one stage early,
 in swapped order, only the write latency in ``a_write_order`` fails, at
 N = 256, because every point is still read and written once (below 256 the
 swap changes nothing). With the check cycle of the top moved before the end
-of the second frame, the progress assertion fails.
+of the second frame, the progress assertion fails. The first, second and
+last of these faults were run again at N = 64 with the ten-cycle pipeline,
+and their proofs still fail.
 
 What the proofs leave out
 -------------------------
 
 The schedule proofs are bounded. They cover the scripted sequence in full
-and arbitrary input timing only for the first 100 or 64 cycles. We take
+and arbitrary input timing only for the first 115 or 78 cycles. We take
 that as enough because a start clears the sequencer's counters and finds the pipeline
 empty, so every run from a start is the same sequence of cycles, but the
 proofs do not show it. An unbounded proof of the read and write order needs
