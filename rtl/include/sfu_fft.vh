@@ -39,13 +39,16 @@ localparam FFT_LAT = FFT_RAM_STAGES + FFT_XBAR_STAGES + FFT_MUL_STAGES + FFT_ADD
 
 // Idle cycles before every pass after the first. A group reads points that
 // the previous pass handled up to N/32 groups later, so short transforms wait
-// for the pipeline to write them.
+// for the pipeline to write them. The function only runs at elaboration, so
+// it is kept out of the line and branch coverage.
+// verilator coverage_off
 function integer fft_pass_idle;
   input integer points;
   begin
     fft_pass_idle = (FFT_LAT + 1 > points / 32) ? FFT_LAT + 1 - points / 32 : 0;
   end
 endfunction
+// verilator coverage_on
 
 // frame control states
 localparam FFT_ST_W = 2;
