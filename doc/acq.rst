@@ -22,8 +22,9 @@ stop cleanly on a grid boundary.
 
 The unit is split into ``sfu_acq`` (top), ``sfu_acq_corr`` (chip sums and
 correlator, with ``sfu_acq_tree``), ``sfu_acq_detect``, ``sfu_acq_cfo``,
-``sfu_acq_delay``, ``sfu_acq_grid``, ``sfu_acq_accum``, ``sfu_acq_ctrl`` and
-the two-stage multiplier ``sfu_acq_mul``. Constants are in ``sfu_acq.vh``.
+``sfu_acq_delay``, ``sfu_acq_grid``, ``sfu_acq_accum``, ``sfu_acq_ctrl``, the
+four-stage multiplier ``sfu_acq_mul`` and the prefix adder ``sfu_acq_add``.
+Constants are in ``sfu_acq.vh``.
 
 Ports
 -----
@@ -211,10 +212,11 @@ Carrier estimate and tracking loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We keep the top 15 bits of both tracked correlations and form
-c(j)·conj(c(j−1)) with two-stage multipliers. The first K products, each
+c(j)·conj(c(j−1)) with four-stage multipliers. The first K products, each
 shifted right by 4, are summed, and an iterative CORDIC gives the angle a in
-turns scaled by 2^20 in 20 cycles. The step a·2^8/N (an arithmetic shift) is
-added to the NCO word with ``acq_nco_add``. The step is in turns per sample
+turns scaled by 2^20 in 40 cycles (one micro-rotation every two cycles, the
+shift in the first and the add in the second). The step a·2^8/N (an
+arithmetic shift) is added to the NCO word with ``acq_nco_add``. The step is in turns per sample
 scaled by 2^28, so a remote clock 20 ppm fast at 6.5 GHz gives a step near
 +34,900.
 
@@ -231,9 +233,10 @@ from 0.56 to about 0.92.
 Grid and b0
 ~~~~~~~~~~~
 
-Once the first step is out we wait 32 cycles, which covers the front-end
-latency from ``acq_nco_add`` to the derotated output, and then b0 is the
-next cycle whose place in the symbol is
+Once the first step is out we wait 16 cycles, which covers the front-end
+latency from ``acq_nco_add`` to the derotated output (8 cycles to the
+unit's input register), and then b0 is the next cycle whose place in the
+symbol is
 
    (4(p + 1) − G') / 2 modulo N/2, with G' = G rounded up to even.
 
@@ -283,11 +286,12 @@ Index n lives in bank n[3:0] ⊕ n[7:4] ⊕ n[9:8] (the XOR of the 4-bit digits
 of n) at address n >> 4, in 16 ``sfu_ram_1r1w`` banks of N/16 words. A word is
 {Q, I} with ACC_WIDTH bits each, I in the low half. The pair of a cycle
 differs only in bit 0, so its two reads always hit two different banks. The
-reads are issued in the cycle after the pair leaves the queue, the saturating
-sums are formed in the next cycle and written in the one after, two cycles
-after the read. The same index comes back only after N/2 cycles. Grid
-symbol 0 writes the samples sign-extended without reading, and later symbols
-add to what is stored. Symbols after Kacc are not written, but the grid
+reads are issued in the cycle after the pair leaves the queue. The selected
+words are registered, the sums formed one bit wider in the next cycle and
+saturated in the one after, and the words are written four cycles after the
+read. The same index comes back only after N/2 cycles, so a read never
+meets a write still in flight. Grid symbol 0 writes the samples
+sign-extended without reading, and later symbols add to what is stored. Symbols after Kacc are not written, but the grid
 keeps counting and slipping so that jm stays exact.
 
 Marker and the end of a frame
@@ -302,7 +306,8 @@ one symbol ahead. After the
 marker the grid runs on to the next boundary, and jm is the index of the
 grid symbol that would start there. The last accumulated symbol is jm − 1
 unless Kacc was reached earlier, so Kused = min(jm, Kacc). The accumulator
-drains for four cycles, then ``acq_frame_done`` pulses. With Kused at least
+drains for six cycles (``ACQ_ACC_DRAIN``), which covers its five-stage write
+pipeline, then ``acq_frame_done`` pulses. With Kused at least
 ``cfg_min_acc`` the status is ``ST_OK`` and ``acq_acc_ready`` rises in the
 same cycle as ``acq_frame_done``. It stays high until ``fft_acc_release`` or
 ``host_rx_reset``, and no accumulator read or write happens meanwhile.
@@ -373,11 +378,11 @@ Latencies and overhead
    * - Engine read to ``acq_acc_rd_data``
      - 1 cycle
    * - ``acq_nco_add`` to b0
-     - at least 32 cycles, then up to one symbol to the next boundary
+     - at least 16 cycles, then up to one symbol to the next boundary
    * - Marker decision before the grid boundary of jm, no drift
-     - 41 cycles at N = 256 without drift, less half the drift since b0 in samples when the marker is late
+     - 37 cycles at N = 256 without drift, less half the drift since b0 in samples when the marker is late
    * - Marker start to ``acq_frame_done`` of an OK frame
-     - D/2 − G'/2 + 6 cycles (576 at N = 1,024 and 192 at N = 256 with the default guard)
+     - D/2 − G'/2 + 8 cycles (578 at N = 1,024 and 194 at N = 256 with the default guard)
    * - Preamble symbols spent before grid symbol 0
      - M + K + 2, which is 13 with the defaults
 
@@ -391,7 +396,7 @@ Limits
 
 * N must be 256 or more, because the NCO step must fit 20 bits for the drift
   multiplier.
-* The front end must apply an NCO step within 32 cycles.
+* The front end must apply an NCO step within 16 cycles.
 * The correlation enters the carrier and marker products through its top
   15 bits, so a very weak signal gives a coarse estimate.
 

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/acq/sfu_acq_tree.v
+rtl/acq/sfu_acq_add.v
 rtl/acq/sfu_acq_mul.v
 rtl/acq/sfu_acq_corr.v
 rtl/acq/sfu_acq_detect.v

@@ -1,8 +1,9 @@
 // The coherent accumulator reads, adds and writes back two indices per cycle
 // in 16 banks. Index n sits in the bank given by the XOR of its 4-bit digits,
-// so the pair (2m, 2m+1) of a cycle always reads two different banks. The
-// first symbol writes without reading, and the engine takes the read ports
-// while it owns the banks.
+// so the pair (2m, 2m+1) of a cycle always reads two different banks. A word
+// is written back four cycles after its read, long before the same index
+// returns N/2 cycles later. The first symbol writes without reading, and the
+// engine takes the read ports while it owns the banks.
 
 module sfu_acq_accum #(
     parameter FFT_N = 1024,
@@ -69,37 +70,37 @@ module sfu_acq_accum #(
     end
   endfunction
 
-  // saturating add of one component
-  function [ACC_WIDTH-1:0] sat_add;
-    input [ACC_WIDTH-1:0] total;
-    input [SAMPLE_W-1:0] sample;
-    reg signed [ACC_WIDTH:0] wide;
+  // saturation of a sum that is one bit wider than the word
+  function [ACC_WIDTH-1:0] saturate;
+    input [ACC_WIDTH:0] wide;
     begin
-      wide = $signed({total[ACC_WIDTH-1], total}) +
-          $signed({{(ACC_WIDTH + 1 - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample});
       if (wide[ACC_WIDTH] != wide[ACC_WIDTH-1]) begin
-        sat_add = wide[ACC_WIDTH] ? ACC_MIN : ACC_MAX;
+        saturate = wide[ACC_WIDTH] ? ACC_MIN : ACC_MAX;
       end else begin
-        sat_add = wide[ACC_WIDTH-1:0];
+        saturate = wide[ACC_WIDTH-1:0];
       end
     end
   endfunction
 
-  function overflows;
-    input [ACC_WIDTH-1:0] total;
+  function [ACC_WIDTH:0] widen;
     input [SAMPLE_W-1:0] sample;
-    reg signed [ACC_WIDTH:0] wide;
     begin
-      wide = $signed({total[ACC_WIDTH-1], total}) +
-          $signed({{(ACC_WIDTH + 1 - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample});
-      overflows = wide[ACC_WIDTH] != wide[ACC_WIDTH-1];
+      widen = {{(ACC_WIDTH + 1 - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
     end
   endfunction
 
-  function [ACC_WIDTH-1:0] widen;
+  function [ACC_WIDTH:0] add_wide;
+    input [ACC_WIDTH-1:0] total;
     input [SAMPLE_W-1:0] sample;
     begin
-      widen = {{(ACC_WIDTH - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
+      add_wide = {total[ACC_WIDTH-1], total} + widen(sample);
+    end
+  endfunction
+
+  function overflows;
+    input [ACC_WIDTH:0] wide;
+    begin
+      overflows = wide[ACC_WIDTH] != wide[ACC_WIDTH-1];
     end
   endfunction
 
@@ -113,29 +114,49 @@ module sfu_acq_accum #(
   wire [BANK_SEL_W-1:0] odd_bank_s1 = even_bank_s1 ^ 4'd1;
   wire [BANK_AW-1:0] addr_s1 = pos_s1[ACQ_CYC_W-1:3];
 
-  // stage 2: add
+  // stage 2: select the read words
   reg en_s2;
   reg first_s2;
   reg [BANK_SEL_W-1:0] even_bank_s2;
   reg [BANK_AW-1:0] addr_s2;
   reg [4*SAMPLE_W-1:0] samples_s2;
 
-  // stage 3: write back
+  // stage 3: add
   reg en_s3;
+  reg first_s3;
   reg [BANK_SEL_W-1:0] even_bank_s3;
   reg [BANK_AW-1:0] addr_s3;
-  reg [ACC_WORD_W-1:0] even_word_s3;
-  reg [ACC_WORD_W-1:0] odd_word_s3;
+  reg [4*SAMPLE_W-1:0] samples_s3;
+  reg [ACC_WORD_W-1:0] even_old_s3;
+  reg [ACC_WORD_W-1:0] odd_old_s3;
+
+  // stage 4: saturate
+  reg en_s4;
+  reg first_s4;
+  reg [BANK_SEL_W-1:0] even_bank_s4;
+  reg [BANK_AW-1:0] addr_s4;
+  reg [4*(ACC_WIDTH+1)-1:0] sums_s4;
+
+  // stage 5: write back
+  reg en_s5;
+  reg [BANK_SEL_W-1:0] even_bank_s5;
+  reg [BANK_AW-1:0] addr_s5;
+  reg [ACC_WORD_W-1:0] even_word_s5;
+  reg [ACC_WORD_W-1:0] odd_word_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       en_s1 <= 1'b0;
       en_s2 <= 1'b0;
       en_s3 <= 1'b0;
+      en_s4 <= 1'b0;
+      en_s5 <= 1'b0;
     end else begin
       en_s1 <= acc_en && !acc_engine;
       en_s2 <= en_s1;
       en_s3 <= en_s2;
+      en_s4 <= en_s3;
+      en_s5 <= en_s4;
     end
   end
 
@@ -147,52 +168,68 @@ module sfu_acq_accum #(
     even_bank_s2 <= even_bank_s1;
     addr_s2 <= addr_s1;
     samples_s2 <= samples_s1;
+    first_s3 <= first_s2;
     even_bank_s3 <= even_bank_s2;
     addr_s3 <= addr_s2;
+    samples_s3 <= samples_s2;
+    first_s4 <= first_s3;
+    even_bank_s4 <= even_bank_s3;
+    addr_s4 <= addr_s3;
+    even_bank_s5 <= even_bank_s4;
+    addr_s5 <= addr_s4;
   end
 
-  // banks
+  // bank select
+  // The selected words are registered before the add, because the macro's
+  // clock to output delay, the 16-way select and the add do not fit one cycle.
   wire [BANKS*ACC_WORD_W-1:0] bank_data;
-  reg [ACC_WORD_W-1:0] even_old;
-  reg [ACC_WORD_W-1:0] odd_old;
-
-  always @(*) begin
-    even_old = bank_data[even_bank_s2*ACC_WORD_W+:ACC_WORD_W];
-    odd_old  = bank_data[{even_bank_s2[BANK_SEL_W-1:1], !even_bank_s2[0]}*ACC_WORD_W+:ACC_WORD_W];
-  end
 
   always @(posedge clk) begin
-    if (first_s2) begin
-      even_word_s3 <= {widen(samples_s2[SAMPLE_W+:SAMPLE_W]), widen(samples_s2[0+:SAMPLE_W])};
-      odd_word_s3 <= {
-        widen(samples_s2[3*SAMPLE_W+:SAMPLE_W]), widen(samples_s2[2*SAMPLE_W+:SAMPLE_W])
+    even_old_s3 <= bank_data[even_bank_s2*ACC_WORD_W+:ACC_WORD_W];
+    odd_old_s3  <= bank_data[{even_bank_s2[BANK_SEL_W-1:1], !even_bank_s2[0]}*ACC_WORD_W+:ACC_WORD_W];
+  end
+
+  // add, or load for the first symbol
+  always @(posedge clk) begin
+    if (first_s3) begin
+      sums_s4 <= {
+        widen(samples_s3[3*SAMPLE_W+:SAMPLE_W]),
+        widen(samples_s3[2*SAMPLE_W+:SAMPLE_W]),
+        widen(samples_s3[SAMPLE_W+:SAMPLE_W]),
+        widen(samples_s3[0+:SAMPLE_W])
       };
     end else begin
-      even_word_s3 <= {
-        sat_add(even_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[SAMPLE_W+:SAMPLE_W]),
-        sat_add(even_old[0+:ACC_WIDTH], samples_s2[0+:SAMPLE_W])
-      };
-      odd_word_s3 <= {
-        sat_add(odd_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[3*SAMPLE_W+:SAMPLE_W]),
-        sat_add(odd_old[0+:ACC_WIDTH], samples_s2[2*SAMPLE_W+:SAMPLE_W])
+      sums_s4 <= {
+        add_wide(odd_old_s3[ACC_WIDTH+:ACC_WIDTH], samples_s3[3*SAMPLE_W+:SAMPLE_W]),
+        add_wide(odd_old_s3[0+:ACC_WIDTH], samples_s3[2*SAMPLE_W+:SAMPLE_W]),
+        add_wide(even_old_s3[ACC_WIDTH+:ACC_WIDTH], samples_s3[SAMPLE_W+:SAMPLE_W]),
+        add_wide(even_old_s3[0+:ACC_WIDTH], samples_s3[0+:SAMPLE_W])
       };
     end
+  end
+
+  // saturate
+  always @(posedge clk) begin
+    even_word_s5 <= {
+      saturate(sums_s4[1*(ACC_WIDTH+1)+:ACC_WIDTH+1]), saturate(sums_s4[0+:ACC_WIDTH+1])
+    };
+    odd_word_s5 <= {
+      saturate(sums_s4[3*(ACC_WIDTH+1)+:ACC_WIDTH+1]), saturate(sums_s4[2*(ACC_WIDTH+1)+:ACC_WIDTH+1])
+    };
   end
 
   // sticky saturation of the frame
   // The first symbol only writes, so it clears the flag and no later symbol
   // of the frame can. The flag holds until the next frame's first symbol.
-  wire sat_s2 = overflows(even_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[SAMPLE_W+:SAMPLE_W]) ||
-      overflows(even_old[0+:ACC_WIDTH], samples_s2[0+:SAMPLE_W]) ||
-      overflows(odd_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[3*SAMPLE_W+:SAMPLE_W]) ||
-      overflows(odd_old[0+:ACC_WIDTH], samples_s2[2*SAMPLE_W+:SAMPLE_W]);
+  wire sat_s4 = overflows(sums_s4[0+:ACC_WIDTH+1]) || overflows(sums_s4[1*(ACC_WIDTH+1)+:ACC_WIDTH+1]) ||
+      overflows(sums_s4[2*(ACC_WIDTH+1)+:ACC_WIDTH+1]) || overflows(sums_s4[3*(ACC_WIDTH+1)+:ACC_WIDTH+1]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_sat <= 1'b0;
-    end else if (en_s2 && first_s2) begin
+    end else if (en_s4 && first_s4) begin
       acc_sat <= 1'b0;
-    end else if (en_s2 && sat_s2) begin
+    end else if (en_s4 && sat_s4) begin
       acc_sat <= 1'b1;
     end
   end
@@ -201,7 +238,7 @@ module sfu_acq_accum #(
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
       wire own_read = en_s1 && !first_s1 && ((even_bank_s1 == bank) || (odd_bank_s1 == bank));
-      wire own_write = en_s3 && ((even_bank_s3 == bank) || ((even_bank_s3 ^ 4'd1) == bank));
+      wire own_write = en_s5 && ((even_bank_s5 == bank) || ((even_bank_s5 ^ 4'd1) == bank));
       wire read_en = acc_engine ? fft_acc_rd_en : own_read;
       wire [BANK_AW-1:0] read_addr = acc_engine ? fft_acc_rd_addr[bank*BANK_AW+:BANK_AW] : addr_s1;
 
@@ -214,8 +251,8 @@ module sfu_acq_accum #(
           .rd_addr(read_addr),
           .rd_data(bank_data[bank*ACC_WORD_W+:ACC_WORD_W]),
           .wr_en(own_write),
-          .wr_addr(addr_s3),
-          .wr_data((even_bank_s3 == bank) ? even_word_s3 : odd_word_s3)
+          .wr_addr(addr_s5),
+          .wr_data((even_bank_s5 == bank) ? even_word_s5 : odd_word_s5)
       );
 
       assign acc_bank_rd[bank] = own_read;
@@ -224,6 +261,6 @@ module sfu_acq_accum #(
   endgenerate
 
   assign acq_acc_rd_data = bank_data;
-  assign acc_pending = en_s1 || en_s2 || en_s3;
+  assign acc_pending = en_s1 || en_s2 || en_s3 || en_s4 || en_s5;
 
 endmodule

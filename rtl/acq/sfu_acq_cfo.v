@@ -94,8 +94,8 @@ module sfu_acq_cfo #(
   reg signed [ACQ_PROD_IN_W-1:0] pick_i;
   reg signed [ACQ_PROD_IN_W-1:0] pick_q;
   reg have_prev;
-  reg [5:0] prod_pipe;
-  reg [3:0] pair_pipe;
+  reg [9:0] prod_pipe;
+  reg [6:0] pair_pipe;
 
   // With two paths of similar strength in neighbouring chip phases, the
   // picks of two symbols can differ in carrier phase by up to half a turn. So
@@ -181,25 +181,65 @@ module sfu_acq_cfo #(
   );
 
   // sums of products
-  reg signed [ACQ_PROD_W-1:0] dot_re_s3;
-  reg signed [ACQ_PROD_W-1:0] dot_im_s3;
+  reg signed [ACQ_PROD_W-1:0] dot_re_s4;
+  reg signed [ACQ_PROD_W-1:0] dot_im_s4;
   // verilator lint_off UNUSEDSIGNAL
-  reg [ACQ_PROD_W-1:0] power_s3;
+  reg [ACQ_PROD_W-1:0] power_s4;
   // verilator lint_on UNUSEDSIGNAL
 
+  wire [ACQ_PROD_W-1:0] dot_re;
+  wire [ACQ_PROD_W-1:0] dot_im;
+  wire [ACQ_PROD_W-1:0] power;
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_PROD_W)
+  ) u_add_re (
+      .add_a({ii_product[MUL_W-1], ii_product}),
+      .add_b({qq_product[MUL_W-1], qq_product}),
+      .add_carry(1'b0),
+      .add_sum(dot_re)
+  );
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_PROD_W)
+  ) u_add_im (
+      .add_a({qi_product[MUL_W-1], qi_product}),
+      .add_b(~{iq_product[MUL_W-1], iq_product}),
+      .add_carry(1'b1),
+      .add_sum(dot_im)
+  );
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_PROD_W)
+  ) u_add_power (
+      .add_a({ipow_product[MUL_W-1], ipow_product}),
+      .add_b({qpow_product[MUL_W-1], qpow_product}),
+      .add_carry(1'b0),
+      .add_sum(power)
+  );
+
   always @(posedge clk) begin
-    dot_re_s3 <= ii_product + qq_product;
-    dot_im_s3 <= qi_product - iq_product;
-    power_s3  <= ipow_product + qpow_product;
+    dot_re_s4 <= dot_re;
+    dot_im_s4 <= dot_im;
+    power_s4  <= power;
   end
 
   // marker threshold from the previous power
-  wire [ACQ_PROD_W-ACQ_POWER_SHIFT-1:0] power_scaled = power_s3[ACQ_PROD_W-1:ACQ_POWER_SHIFT];
+  wire [ACQ_PROD_W-ACQ_POWER_SHIFT-1:0] power_scaled = power_s4[ACQ_PROD_W-1:ACQ_POWER_SHIFT];
   // verilator lint_off UNUSEDSIGNAL
   wire signed [ACQ_PROD_W-ACQ_POWER_SHIFT+FACTOR_W+1:0] marker_product;
   // verilator lint_on UNUSEDSIGNAL
   reg signed [ACQ_PROD_W:0] marker_limit;
-  wire signed [ACQ_PROD_W:0] marker_sum = dot_re_s3 + marker_limit;
+  wire [ACQ_PROD_W:0] marker_sum;
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_PROD_W + 1)
+  ) u_add_marker (
+      .add_a({dot_re_s4[ACQ_PROD_W-1], dot_re_s4}),
+      .add_b(marker_limit),
+      .add_carry(1'b0),
+      .add_sum(marker_sum)
+  );
 
   sfu_acq_mul #(
       .A_W(ACQ_PROD_W - ACQ_POWER_SHIFT + 1),
@@ -211,12 +251,51 @@ module sfu_acq_cfo #(
       .mul_product(marker_product)
   );
 
+  always @(posedge clk) begin
+    if (prod_pipe[9]) begin
+      marker_limit <= marker_product[ACQ_PROD_W:0];
+    end
+  end
+
+  // marker decision and the terms of the carrier sums
+  reg marker_below_s5;
+  reg dot_left_s5;
+  reg signed [ACQ_PROD_W-1:0] dot_re_s5;
+  reg signed [ACQ_PROD_W-1:0] dot_im_s5;
+  reg signed [ACQ_PROD_W-1:0] term_re_s5;
+  reg signed [ACQ_PROD_W-1:0] term_im_s5;
+
+  always @(posedge clk) begin
+    marker_below_s5 <= marker_sum[ACQ_PROD_W];
+    dot_left_s5 <= dot_re_s4[ACQ_PROD_W-1];
+    dot_re_s5 <= dot_re_s4;
+    dot_im_s5 <= dot_im_s4;
+    term_re_s5 <= dot_re_s4 >>> ACQ_CFO_SHIFT;
+    term_im_s5 <= dot_im_s4 >>> ACQ_CFO_SHIFT;
+  end
+
   // carrier sums
+  // Each sum is added in two halves over two cycles, the carry registered in
+  // between, because a 31-bit add with its load and hold select does not fit
+  // one cycle. Sums change at most once per symbol.
+  localparam SUM_LOW_W = ACQ_PROD_W / 2;
+  localparam SUM_HIGH_W = ACQ_PROD_W - SUM_LOW_W;
+
   reg [3:0] cfo_needed;
   reg [3:0] cfo_count;
-  reg signed [ACQ_PROD_W-1:0] sum_re;
-  reg signed [ACQ_PROD_W-1:0] sum_im;
+  reg [SUM_LOW_W-1:0] sum_re_low;
+  reg [SUM_LOW_W-1:0] sum_im_low;
+  reg [SUM_HIGH_W-1:0] sum_re_high;
+  reg [SUM_HIGH_W-1:0] sum_im_high;
+  reg [SUM_HIGH_W-1:0] term_re_high;
+  reg [SUM_HIGH_W-1:0] term_im_high;
+  reg carry_re;
+  reg carry_im;
+  reg high_pending;
+  reg cordic_request;
+  reg [1:0] request_delay;
   reg cordic_busy;
+  reg cordic_half;
   reg cordic_last;
   reg cordic_start;
   reg loop_run;
@@ -225,58 +304,77 @@ module sfu_acq_cfo #(
   reg signed [ACQ_CORDIC_W-1:0] cordic_y;
   reg signed [ACQ_ANGLE_W-1:0] cordic_z;
 
-  wire pair_ready = prod_pipe[3] && pair_pipe[3];
-  wire signed [ACQ_PROD_W-1:0] sum_re_next = sum_re + (dot_re_s3 >>> ACQ_CFO_SHIFT);
-  wire signed [ACQ_PROD_W-1:0] sum_im_next = sum_im + (dot_im_s3 >>> ACQ_CFO_SHIFT);
-
-  always @(posedge clk) begin
-    if (prod_pipe[5]) begin
-      marker_limit <= marker_product[ACQ_PROD_W:0];
-    end
-  end
+  wire pair_ready = prod_pipe[6] && pair_pipe[6];
+  wire [SUM_LOW_W:0] sum_re_low_next = {1'b0, sum_re_low} + {1'b0, term_re_s5[SUM_LOW_W-1:0]};
+  wire [SUM_LOW_W:0] sum_im_low_next = {1'b0, sum_im_low} + {1'b0, term_im_s5[SUM_LOW_W-1:0]};
+  wire signed [ACQ_PROD_W-1:0] sum_re = {sum_re_high, sum_re_low};
+  wire signed [ACQ_PROD_W-1:0] sum_im = {sum_im_high, sum_im_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       have_prev <= 1'b0;
-      prod_pipe <= 6'd0;
-      pair_pipe <= 4'd0;
+      prod_pipe <= 10'd0;
+      pair_pipe <= 7'd0;
       marker_hit <= 1'b0;
       cfo_needed <= ACQ_CFO_DEFAULT;
       cfo_count <= 4'd0;
-      sum_re <= {ACQ_PROD_W{1'b0}};
-      sum_im <= {ACQ_PROD_W{1'b0}};
+      sum_re_low <= {SUM_LOW_W{1'b0}};
+      sum_im_low <= {SUM_LOW_W{1'b0}};
+      sum_re_high <= {SUM_HIGH_W{1'b0}};
+      sum_im_high <= {SUM_HIGH_W{1'b0}};
+      term_re_high <= {SUM_HIGH_W{1'b0}};
+      term_im_high <= {SUM_HIGH_W{1'b0}};
+      carry_re <= 1'b0;
+      carry_im <= 1'b0;
+      high_pending <= 1'b0;
+      cordic_request <= 1'b0;
+      request_delay <= 2'b00;
       cordic_start <= 1'b0;
       loop_run <= 1'b0;
     end else begin
-      prod_pipe <= {prod_pipe[4:0], trk_valid && !cfo_restart};
-      pair_pipe <= {pair_pipe[2:0], trk_valid && have_prev && !cfo_restart};
+      prod_pipe <= {prod_pipe[8:0], trk_valid && !cfo_restart};
+      pair_pipe <= {pair_pipe[5:0], trk_valid && have_prev && !cfo_restart};
       marker_hit <= 1'b0;
-      cordic_start <= 1'b0;
+      cordic_request <= 1'b0;
+      request_delay <= {request_delay[0], cordic_request} & {2{!cfo_restart}};
+      cordic_start <= request_delay[1] && !cfo_restart;
+      high_pending <= 1'b0;
       if (cfo_restart) begin
         have_prev <= 1'b0;
-        prod_pipe <= 6'd0;
-        pair_pipe <= 4'd0;
+        prod_pipe <= 10'd0;
+        pair_pipe <= 7'd0;
         cfo_needed <= (cfg_cfo_symbols == 4'd0) ? ACQ_CFO_DEFAULT : cfg_cfo_symbols;
         cfo_count <= 4'd0;
-        sum_re <= {ACQ_PROD_W{1'b0}};
-        sum_im <= {ACQ_PROD_W{1'b0}};
+        sum_re_low <= {SUM_LOW_W{1'b0}};
+        sum_im_low <= {SUM_LOW_W{1'b0}};
+        sum_re_high <= {SUM_HIGH_W{1'b0}};
+        sum_im_high <= {SUM_HIGH_W{1'b0}};
       end else begin
         if (trk_valid) begin
           have_prev <= 1'b1;
         end
+        if (high_pending) begin
+          sum_re_high <= sum_re_high + term_re_high + {{(SUM_HIGH_W - 1) {1'b0}}, carry_re};
+          sum_im_high <= sum_im_high + term_im_high + {{(SUM_HIGH_W - 1) {1'b0}}, carry_im};
+        end
         if (pair_ready) begin
-          marker_hit <= marker_sum[ACQ_PROD_W];
+          marker_hit <= marker_below_s5;
           if (cfo_count != cfo_needed) begin
-            sum_re <= sum_re_next;
-            sum_im <= sum_im_next;
+            {carry_re, sum_re_low} <= sum_re_low_next;
+            {carry_im, sum_im_low} <= sum_im_low_next;
+            term_re_high <= term_re_s5[ACQ_PROD_W-1:SUM_LOW_W];
+            term_im_high <= term_im_s5[ACQ_PROD_W-1:SUM_LOW_W];
+            high_pending <= 1'b1;
             cfo_count <= cfo_count + 4'd1;
-            cordic_start <= (cfo_count + 4'd1 == cfo_needed);
+            cordic_request <= (cfo_count + 4'd1 == cfo_needed);
             loop_run <= 1'b0;
-          end else if (cfo_track && !marker_sum[ACQ_PROD_W] && !dot_re_s3[ACQ_PROD_W-1]) begin
+          end else if (cfo_track && !marker_below_s5 && !dot_left_s5) begin
             // one symbol's rotation for the tracking loop
-            sum_re <= dot_re_s3;
-            sum_im <= dot_im_s3;
-            cordic_start <= 1'b1;
+            sum_re_low <= dot_re_s5[SUM_LOW_W-1:0];
+            sum_im_low <= dot_im_s5[SUM_LOW_W-1:0];
+            sum_re_high <= dot_re_s5[ACQ_PROD_W-1:SUM_LOW_W];
+            sum_im_high <= dot_im_s5[ACQ_PROD_W-1:SUM_LOW_W];
+            cordic_request <= 1'b1;
             loop_run <= 1'b1;
           end
         end
@@ -284,18 +382,77 @@ module sfu_acq_cfo #(
     end
   end
 
-  // Vectoring CORDIC, one micro-rotation per cycle. A vector in the left
-  // half-plane is first turned by half a turn so the iterations converge.
-  wire signed [ACQ_CORDIC_W-1:0] shifted_x = cordic_x >>> cordic_iter;
-  wire signed [ACQ_CORDIC_W-1:0] shifted_y = cordic_y >>> cordic_iter;
-  wire signed [ACQ_ANGLE_W-1:0] atan_step = cordic_atan(cordic_iter);
+  // Vectoring CORDIC, one micro-rotation every two cycles. The first cycle
+  // registers the shifted operands with the direction already applied, so
+  // the second is a plain add. A vector in the left half-plane is first
+  // turned by half a turn so the iterations converge.
+  localparam HALF_W = ACQ_CORDIC_W / 2;
+
   wire signed [ACQ_CORDIC_W-1:0] start_x = {sum_re[ACQ_PROD_W-1], sum_re};
   wire signed [ACQ_CORDIC_W-1:0] start_y = {sum_im[ACQ_PROD_W-1], sum_im};
   wire signed [NCO_W-1:0] angle_ext = {cordic_z, {(NCO_W - ACQ_ANGLE_W) {1'b0}}};
+  wire rotate_down_now = cordic_y > 0;
+  wire signed [ACQ_CORDIC_W-1:0] shifted_x = cordic_x >>> cordic_iter;
+  wire signed [ACQ_CORDIC_W-1:0] shifted_y = cordic_y >>> cordic_iter;
+  reg [ACQ_CORDIC_W-1:0] step_x;
+  reg [ACQ_CORDIC_W-1:0] step_y;
+  reg carry_x;
+  reg carry_y;
+  reg signed [ACQ_ANGLE_W-1:0] atan_step;
+  reg rotate_down;
+
+  // x + y/2^i and y - x/2^i when turning down, the opposite signs otherwise
+  always @(posedge clk) begin
+    step_x <= rotate_down_now ? shifted_y : ~shifted_y;
+    step_y <= rotate_down_now ? ~shifted_x : shifted_x;
+    carry_x <= !rotate_down_now;
+    carry_y <= rotate_down_now;
+    atan_step <= cordic_atan(cordic_iter);
+    rotate_down <= rotate_down_now;
+  end
+
+  wire [ACQ_CORDIC_W-1:0] next_x;
+  wire [ACQ_CORDIC_W-1:0] next_y;
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_CORDIC_W)
+  ) u_add_x (
+      .add_a(cordic_x),
+      .add_b(step_x),
+      .add_carry(carry_x),
+      .add_sum(next_x)
+  );
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_CORDIC_W)
+  ) u_add_y (
+      .add_a(cordic_y),
+      .add_b(step_y),
+      .add_carry(carry_y),
+      .add_sum(next_y)
+  );
+
+  // half-turn of the start vector
+  // The negation runs in two halves over two cycles on the settled sums, and
+  // the CORDIC starts two cycles later to match.
+  reg [HALF_W:0] negated_x_low;
+  reg [HALF_W:0] negated_y_low;
+  reg [ACQ_CORDIC_W-HALF_W-1:0] negated_x_high;
+  reg [ACQ_CORDIC_W-HALF_W-1:0] negated_y_high;
+  reg start_left;
+
+  always @(posedge clk) begin
+    negated_x_low <= {1'b0, ~start_x[HALF_W-1:0]} + 1'b1;
+    negated_y_low <= {1'b0, ~start_y[HALF_W-1:0]} + 1'b1;
+    negated_x_high <= ~start_x[ACQ_CORDIC_W-1:HALF_W] + {{(ACQ_CORDIC_W - HALF_W - 1) {1'b0}}, negated_x_low[HALF_W]};
+    negated_y_high <= ~start_y[ACQ_CORDIC_W-1:HALF_W] + {{(ACQ_CORDIC_W - HALF_W - 1) {1'b0}}, negated_y_low[HALF_W]};
+    start_left <= start_x[ACQ_CORDIC_W-1];
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cordic_busy <= 1'b0;
+      cordic_half <= 1'b0;
       cordic_iter <= {ITER_W{1'b0}};
       cordic_x <= {ACQ_CORDIC_W{1'b0}};
       cordic_y <= {ACQ_CORDIC_W{1'b0}};
@@ -313,10 +470,11 @@ module sfu_acq_cfo #(
         cordic_busy <= 1'b0;
       end else if (cordic_start) begin
         cordic_busy <= 1'b1;
+        cordic_half <= 1'b0;
         cordic_iter <= {ITER_W{1'b0}};
-        if (start_x < 0) begin
-          cordic_x <= -start_x;
-          cordic_y <= -start_y;
+        if (start_left) begin
+          cordic_x <= {negated_x_high, negated_x_low[HALF_W-1:0]};
+          cordic_y <= {negated_y_high, negated_y_low[HALF_W-1:0]};
           cordic_z <= {1'b1, {(ACQ_ANGLE_W - 1) {1'b0}}};
         end else begin
           cordic_x <= start_x;
@@ -324,19 +482,20 @@ module sfu_acq_cfo #(
           cordic_z <= {ACQ_ANGLE_W{1'b0}};
         end
       end else if (cordic_busy) begin
-        if (cordic_y > 0) begin
-          cordic_x <= cordic_x + shifted_y;
-          cordic_y <= cordic_y - shifted_x;
-          cordic_z <= cordic_z + atan_step;
-        end else begin
-          cordic_x <= cordic_x - shifted_y;
-          cordic_y <= cordic_y + shifted_x;
-          cordic_z <= cordic_z - atan_step;
-        end
-        cordic_iter <= cordic_iter + 1'b1;
-        if (cordic_iter == ACQ_CORDIC_STEPS - 1) begin
-          cordic_busy <= 1'b0;
-          cordic_last <= 1'b1;
+        cordic_half <= !cordic_half;
+        if (cordic_half) begin
+          cordic_x <= next_x;
+          cordic_y <= next_y;
+          if (rotate_down) begin
+            cordic_z <= cordic_z + atan_step;
+          end else begin
+            cordic_z <= cordic_z - atan_step;
+          end
+          cordic_iter <= cordic_iter + 1'b1;
+          if (cordic_iter == ACQ_CORDIC_STEPS - 1) begin
+            cordic_busy <= 1'b0;
+            cordic_last <= 1'b1;
+          end
         end
       end
       if (cordic_last && !cfo_restart) begin

@@ -222,26 +222,43 @@ module sfu_acq_corr #(
     value_q_s2 <= joined_q_s1;
   end
 
-  wire [ACQ_CORR_W-1:0] abs_max = (abs_i_s2 > abs_q_s2) ? abs_i_s2 : abs_q_s2;
-  wire [ACQ_CORR_W-1:0] abs_min = (abs_i_s2 > abs_q_s2) ? abs_q_s2 : abs_i_s2;
+  // larger and smaller component
+  reg [ACQ_CORR_W-1:0] abs_max_s3;
+  reg [ACQ_CORR_W-1:0] abs_min_s3;
+  reg signed [ACQ_CORR_W-1:0] value_i_s3;
+  reg signed [ACQ_CORR_W-1:0] value_q_s3;
+  reg valid_s3;
+  reg [ACQ_PHASE_W-1:0] phase_s3;
+  wire i_larger = abs_i_s2 > abs_q_s2;
 
   always @(posedge clk) begin
-    corr_i   <= value_i_s2;
-    corr_q   <= value_q_s2;
-    corr_mag <= {1'b0, abs_max} + {1'b0, abs_min >> 1};
+    abs_max_s3 <= i_larger ? abs_i_s2 : abs_q_s2;
+    abs_min_s3 <= i_larger ? abs_q_s2 : abs_i_s2;
+    value_i_s3 <= value_i_s2;
+    value_q_s3 <= value_q_s2;
+  end
+
+  always @(posedge clk) begin
+    corr_i   <= value_i_s3;
+    corr_q   <= value_q_s3;
+    corr_mag <= {1'b0, abs_max_s3} + {1'b0, abs_min_s3 >> 1};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2   <= 1'b0;
       phase_s2   <= {ACQ_PHASE_W{1'b0}};
+      valid_s3   <= 1'b0;
+      phase_s3   <= {ACQ_PHASE_W{1'b0}};
       corr_valid <= 1'b0;
       corr_phase <= {ACQ_PHASE_W{1'b0}};
     end else begin
       valid_s2   <= joined_valid_s1;
       phase_s2   <= joined_phase_s1;
-      corr_valid <= valid_s2;
-      corr_phase <= phase_s2;
+      valid_s3   <= valid_s2;
+      phase_s3   <= phase_s2;
+      corr_valid <= valid_s3;
+      corr_phase <= phase_s3;
     end
   end
 

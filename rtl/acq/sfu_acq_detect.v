@@ -67,7 +67,7 @@ module sfu_acq_detect #(
   reg window_end_s1;
   reg [1:0] windows_seen;
   reg [ACQ_THR_W-1:0] threshold;
-  reg [1:0] thr_pipe;
+  reg [3:0] thr_pipe;
 
   wire first_of_window = corr_phase == {ACQ_PHASE_W{1'b0}};
 
@@ -100,13 +100,13 @@ module sfu_acq_detect #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_end_s1 <= 1'b0;
-      thr_pipe <= 2'b00;
+      thr_pipe <= 4'b0000;
       threshold <= {ACQ_THR_W{1'b1}};
       windows_seen <= 2'd0;
     end else begin
       window_end_s1 <= corr_valid && (corr_phase == LAST_PHASE);
-      thr_pipe <= {thr_pipe[0], window_end_s1};
-      if (thr_pipe[1]) begin
+      thr_pipe <= {thr_pipe[2:0], window_end_s1};
+      if (thr_pipe[3]) begin
         threshold <= thr_product[ACQ_FACTOR_FRAC+:ACQ_THR_W];
       end
       if (det_restart) begin

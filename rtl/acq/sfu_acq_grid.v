@@ -44,8 +44,8 @@ module sfu_acq_grid #(
   input wire [ACQ_STEP_W-1:0] grid_step;
   input wire [SYM_COUNT_W-1:0] grid_acc_target;
   input wire [DRIFT_RATIO_W-1:0] cfg_drift_ratio;
-  output wire grid_drop;
-  output wire grid_repeat;
+  output reg grid_drop;
+  output reg grid_repeat;
   output wire grid_acc_en;
   output wire grid_acc_first;
   output wire [ACQ_CYC_W-1:0] grid_acc_pos;
@@ -193,8 +193,20 @@ module sfu_acq_grid #(
     end
   end
 
-  assign grid_drop = active && (position == LAST_POS) && slip_next[0];
-  assign grid_repeat = active && (position == LAST_POS) && slip_next[1];
+  // slip strobes for the last cycle of a symbol
+  // They are registered a cycle ahead because they steer the whole sample
+  // queue of the delay buffer.
+  wire before_last = active && (position == LAST_POS - 1'b1) && !grid_restart && !grid_b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grid_drop   <= 1'b0;
+      grid_repeat <= 1'b0;
+    end else begin
+      grid_drop   <= before_last && slip_next[0];
+      grid_repeat <= before_last && slip_next[1];
+    end
+  end
   assign grid_acc_en = active && symbol_acc;
   assign grid_acc_first = symbol == {SYM_COUNT_W{1'b0}};
   assign grid_acc_pos = position;

@@ -1,4 +1,7 @@
-// Signed multiplier split over two stages
+// Signed multiplier over four stages. The rows of the product are summed
+// in carry-save form, a third of them in each of the first three stages, and
+// stage 4 adds sum and carry. The row of the sign bit of mul_b is
+// subtracted, its +1 entering as the carry in.
 
 module sfu_acq_mul #(
     parameter A_W = 16,
@@ -10,29 +13,100 @@ module sfu_acq_mul #(
     output wire signed [A_W+B_W-1:0] mul_product
 );
 
-  localparam LOW_W = B_W / 2;
-  localparam HIGH_W = B_W - LOW_W;
+  localparam PRODUCT_W = A_W + B_W;
+  localparam FIRST_ROWS = B_W / 3;
+  localparam SECOND_ROWS = (2 * B_W) / 3;
 
-  wire signed [LOW_W:0] b_low = {1'b0, mul_b[LOW_W-1:0]};
-  wire signed [HIGH_W-1:0] b_high = mul_b[B_W-1:LOW_W];
+  // row of bit j of b, a sign-extended and shifted by j, negated for the sign bit
+  function [PRODUCT_W-1:0] row;
+    input [A_W-1:0] a;
+    input b_bit;
+    input integer j;
+    reg [PRODUCT_W-1:0] extended;
+    begin
+      extended = {{B_W{a[A_W-1]}}, a};
+      row = b_bit ? (extended << j) : {PRODUCT_W{1'b0}};
+      if (j == B_W - 1) begin
+        row = ~row;
+      end
+    end
+  endfunction
 
-  reg signed [A_W+LOW_W:0] partial_low_s1;
-  reg signed [A_W+HIGH_W-1:0] partial_high_s1;
-  reg signed [A_W+B_W-1:0] product_s2;
+  // rows first to last - 1 added to a sum and carry pair
+  function [2*PRODUCT_W-1:0] add_rows;
+    input [PRODUCT_W-1:0] sum_in;
+    input [PRODUCT_W-1:0] carry_in;
+    input [A_W-1:0] a;
+    input [B_W-1:0] b;
+    input integer first;
+    input integer last;
+    reg [PRODUCT_W-1:0] sum;
+    reg [PRODUCT_W-1:0] carry;
+    reg [PRODUCT_W-1:0] next_row;
+    reg [PRODUCT_W-1:0] partial;
+    integer j;
+    begin
+      sum   = sum_in;
+      carry = carry_in;
+      for (j = first; j < last; j = j + 1) begin
+        next_row = row(a, b[j], j);
+        partial = sum ^ carry ^ next_row;
+        carry = ((sum & carry) | (sum & next_row) | (carry & next_row)) << 1;
+        sum = partial;
+      end
+      add_rows = {carry, sum};
+    end
+  endfunction
 
-  // partial products
+  // stage 1
+  reg [PRODUCT_W-1:0] sum_s1;
+  reg [PRODUCT_W-1:0] carry_s1;
+  reg [A_W-1:0] a_s1;
+  reg [B_W-1:0] b_s1;
+
   always @(posedge clk) begin
-    partial_low_s1  <= mul_a * b_low;
-    partial_high_s1 <= mul_a * b_high;
+    {carry_s1, sum_s1} <= add_rows({PRODUCT_W{1'b0}}, {PRODUCT_W{1'b0}}, mul_a, mul_b, 0, FIRST_ROWS);
+    a_s1 <= mul_a;
+    b_s1 <= mul_b;
   end
 
-  // recombine
-  wire signed [A_W+B_W-1:0] high_ext = {{LOW_W{partial_high_s1[A_W+HIGH_W-1]}}, partial_high_s1};
-  wire signed [A_W+B_W-1:0] low_ext = {{(HIGH_W - 1) {partial_low_s1[A_W+LOW_W]}}, partial_low_s1};
+  // stage 2
+  reg [PRODUCT_W-1:0] sum_s2;
+  reg [PRODUCT_W-1:0] carry_s2;
+  reg [A_W-1:0] a_s2;
+  reg [B_W-1:0] b_s2;
+
   always @(posedge clk) begin
-    product_s2 <= (high_ext <<< LOW_W) + low_ext;
+    {carry_s2, sum_s2} <= add_rows(sum_s1, carry_s1, a_s1, b_s1, FIRST_ROWS, SECOND_ROWS);
+    a_s2 <= a_s1;
+    b_s2 <= b_s1;
   end
 
-  assign mul_product = product_s2;
+  // stage 3
+  reg [PRODUCT_W-1:0] sum_s3;
+  reg [PRODUCT_W-1:0] carry_s3;
+
+  always @(posedge clk) begin
+    {carry_s3, sum_s3} <= add_rows(sum_s2, carry_s2, a_s2, b_s2, SECOND_ROWS, B_W);
+  end
+
+  // stage 4
+  wire [PRODUCT_W-1:0] product;
+  reg [PRODUCT_W-1:0] product_s4;
+
+  sfu_acq_add #(
+      .WIDTH(PRODUCT_W)
+  ) u_add (
+      .add_a(sum_s3),
+      .add_b(carry_s3),
+      .add_carry(1'b1),
+      .add_sum(product)
+  );
+
+  always @(posedge clk) begin
+    product_s4 <= product;
+  end
+
+  assign mul_product = product_s4;
 
 endmodule

@@ -77,8 +77,8 @@ module sfu_fe #(
 
   // DC removal
   reg fe_valid_s2;
-  reg [FE_PAIR_W-1:0] fe_pair_i_s2;
-  reg [FE_PAIR_W-1:0] fe_pair_q_s2;
+  reg signed [FE_DC_W-1:0] fe_dc_mean_i_s2;
+  reg signed [FE_DC_W-1:0] fe_dc_mean_q_s2;
   reg [FE_CORR_W-1:0] fe_i0_s2;
   reg [FE_CORR_W-1:0] fe_q0_s2;
   reg [FE_CORR_W-1:0] fe_i1_s2;
@@ -87,11 +87,14 @@ module sfu_fe #(
   reg signed [FE_DC_W-1:0] fe_dc_estimate_q;
   reg [FE_CORR_W-1:0] fe_dc_offset_i;
   reg [FE_CORR_W-1:0] fe_dc_offset_q;
-  reg [DC_SHIFT_W-1:0] fe_dc_shift;
-  wire fe_dc_bypass;
+  reg [3:0] fe_dc_coarse;
+  reg [3:0] fe_dc_fine;
+  reg fe_dc_bypass;
   wire fe_dc_update;
-  wire signed [FE_DC_W-1:0] fe_dc_mean_i;
-  wire signed [FE_DC_W-1:0] fe_dc_mean_q;
+  wire [FE_PAIR_W-1:0] fe_pair_i_s1;
+  wire [FE_PAIR_W-1:0] fe_pair_q_s1;
+  wire signed [FE_DC_W-1:0] fe_dc_mean_i_s1;
+  wire signed [FE_DC_W-1:0] fe_dc_mean_q_s1;
   wire signed [FE_DC_W-1:0] fe_dc_next_i;
   wire signed [FE_DC_W-1:0] fe_dc_next_q;
   wire [FE_CORR_W-1:0] fe_dc_rounded_i;
@@ -120,6 +123,72 @@ module sfu_fe #(
       if (shifted > SAMPLE_MAX) saturate_gain = SAMPLE_MAX[SAMPLE_W-1:0];
       else if (shifted < SAMPLE_MIN) saturate_gain = SAMPLE_MIN[SAMPLE_W-1:0];
       else saturate_gain = shifted[SAMPLE_W-1:0];
+    end
+  endfunction
+
+  // arithmetic shift right by one-hot selects
+  function [FE_DC_W-1:0] dc_shift;
+    input [FE_DC_W-1:0] value;
+    input [3:0] coarse;
+    input [3:0] fine;
+    reg signed [FE_DC_W-1:0] by_four;
+    reg signed [FE_DC_W-1:0] moved;
+    integer step;
+    begin
+      by_four  = {FE_DC_W{1'b0}};
+      dc_shift = {FE_DC_W{1'b0}};
+      for (step = 0; step < 4; step = step + 1) begin
+        moved   = $signed(value) >>> (4 * step);
+        by_four = by_four | ({FE_DC_W{coarse[step]}} & moved);
+      end
+      for (step = 0; step < 4; step = step + 1) begin
+        moved    = by_four >>> step;
+        dc_shift = dc_shift | ({FE_DC_W{fine[step]}} & moved);
+      end
+    end
+  endfunction
+
+  // E - (E >>> k) + (M >>> k) for the DC loop
+  // The three terms are reduced to two and added through a parallel prefix
+  // carry network written out by hand. A plain add here is built as a ripple
+  // over all 28 bits, which does not fit the cycle behind the shifter.
+  function [FE_DC_W-1:0] dc_step;
+    input [FE_DC_W-1:0] estimate;
+    input [FE_DC_W-1:0] shifted;
+    input [FE_DC_W-1:0] mean;
+    reg [FE_DC_W-1:0] negated;
+    reg [FE_DC_W-1:0] partial;
+    reg [FE_DC_W-1:0] carries;
+    reg [FE_DC_W-1:0] generate_bits;
+    reg [FE_DC_W-1:0] propagate_bits;
+    reg [FE_DC_W-1:0] group_generate;
+    reg [FE_DC_W-1:0] group_propagate;
+    reg [FE_DC_W-1:0] next_generate;
+    reg [FE_DC_W-1:0] next_propagate;
+    integer span;
+    integer bit_index;
+    begin
+      negated = ~shifted;
+      partial = estimate ^ negated ^ mean;
+      carries = {(estimate[FE_DC_W-2:0] & negated[FE_DC_W-2:0]) |
+          (estimate[FE_DC_W-2:0] & mean[FE_DC_W-2:0]) |
+          (negated[FE_DC_W-2:0] & mean[FE_DC_W-2:0]), 1'b1};
+      generate_bits = partial & carries;
+      propagate_bits = partial ^ carries;
+      group_generate = generate_bits;
+      group_propagate = propagate_bits;
+      for (span = 1; span < FE_DC_W; span = span * 2) begin
+        next_generate  = group_generate;
+        next_propagate = group_propagate;
+        for (bit_index = span; bit_index < FE_DC_W; bit_index = bit_index + 1) begin
+          next_generate[bit_index] = group_generate[bit_index] |
+              (group_propagate[bit_index] & group_generate[bit_index-span]);
+          next_propagate[bit_index] = group_propagate[bit_index] & group_propagate[bit_index-span];
+        end
+        group_generate  = next_generate;
+        group_propagate = next_propagate;
+      end
+      dc_step = propagate_bits ^ {group_generate[FE_DC_W-2:0], 1'b0};
     end
   endfunction
 
@@ -160,26 +229,37 @@ module sfu_fe #(
   end
 
   // DC time constant
-  // The shift is registered because it steers a barrel shifter inside the
-  // estimate loop, which leaves no room for the input delay.
+  // The shift steers the barrel shifters inside the estimate loops, so it is
+  // registered as one-hot selects of a shift by 0, 4, 8 or 12 and a shift by
+  // 0 to 3, which keeps the decode out of the loops.
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fe_dc_shift <= DC_BYPASS;
-    else fe_dc_shift <= cfg_dc_shift;
+    if (!rst_n) begin
+      fe_dc_coarse <= 4'b0001;
+      fe_dc_fine   <= 4'b0001;
+      fe_dc_bypass <= 1'b1;
+    end else begin
+      fe_dc_coarse <= 4'b0001 << cfg_dc_shift[3:2];
+      fe_dc_fine   <= 4'b0001 << cfg_dc_shift[1:0];
+      fe_dc_bypass <= (cfg_dc_shift == DC_BYPASS);
+    end
   end
 
-  assign fe_dc_bypass = (fe_dc_shift == DC_BYPASS);
   assign fe_dc_update = fe_valid_s2 && !acq_dc_freeze;
+
+  // pair mean, shifted a cycle ahead of the loop
+  assign fe_pair_i_s1 = {fe_i0_s1[ADC_W-1], fe_i0_s1} + {fe_i1_s1[ADC_W-1], fe_i1_s1};
+  assign fe_pair_q_s1 = {fe_q0_s1[ADC_W-1], fe_q0_s1} + {fe_q1_s1[ADC_W-1], fe_q1_s1};
+  assign fe_dc_mean_i_s1 = {fe_pair_i_s1, {(FE_DC_FRAC_W - 1) {1'b0}}};
+  assign fe_dc_mean_q_s1 = {fe_pair_q_s1, {(FE_DC_FRAC_W - 1) {1'b0}}};
 
   // DC estimate update
   // The Q8.20 estimate E moves by 2^-k of the error with every valid pair,
   // written as E - (E >>> k) + (M >>> k) so that the loop is one three-input
   // add.
-  assign fe_dc_mean_i = {fe_pair_i_s2, {(FE_DC_FRAC_W - 1) {1'b0}}};
-  assign fe_dc_mean_q = {fe_pair_q_s2, {(FE_DC_FRAC_W - 1) {1'b0}}};
-  assign fe_dc_next_i = fe_dc_estimate_i - (fe_dc_estimate_i >>> fe_dc_shift) +
-      (fe_dc_mean_i >>> fe_dc_shift);
-  assign fe_dc_next_q = fe_dc_estimate_q - (fe_dc_estimate_q >>> fe_dc_shift) +
-      (fe_dc_mean_q >>> fe_dc_shift);
+  assign fe_dc_next_i = dc_step(fe_dc_estimate_i, dc_shift(fe_dc_estimate_i, fe_dc_coarse, fe_dc_fine),
+                                fe_dc_mean_i_s2);
+  assign fe_dc_next_q = dc_step(fe_dc_estimate_q, dc_shift(fe_dc_estimate_q, fe_dc_coarse, fe_dc_fine),
+                                fe_dc_mean_q_s2);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -217,16 +297,16 @@ module sfu_fe #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_valid_s2 <= 1'b0;
-      fe_pair_i_s2 <= {FE_PAIR_W{1'b0}};
-      fe_pair_q_s2 <= {FE_PAIR_W{1'b0}};
+      fe_dc_mean_i_s2 <= {FE_DC_W{1'b0}};
+      fe_dc_mean_q_s2 <= {FE_DC_W{1'b0}};
       fe_i0_s2 <= {FE_CORR_W{1'b0}};
       fe_q0_s2 <= {FE_CORR_W{1'b0}};
       fe_i1_s2 <= {FE_CORR_W{1'b0}};
       fe_q1_s2 <= {FE_CORR_W{1'b0}};
     end else begin
       fe_valid_s2  <= fe_valid_s1;
-      fe_pair_i_s2 <= {fe_i0_s1[ADC_W-1], fe_i0_s1} + {fe_i1_s1[ADC_W-1], fe_i1_s1};
-      fe_pair_q_s2 <= {fe_q0_s1[ADC_W-1], fe_q0_s1} + {fe_q1_s1[ADC_W-1], fe_q1_s1};
+      fe_dc_mean_i_s2 <= fe_dc_mean_i_s1 >>> cfg_dc_shift;
+      fe_dc_mean_q_s2 <= fe_dc_mean_q_s1 >>> cfg_dc_shift;
       if (fe_valid_s1) begin
         fe_i0_s2 <= {fe_i0_s1[ADC_W-1], fe_i0_s1, {FE_CORR_FRAC_W{1'b0}}} - fe_dc_offset_i;
         fe_q0_s2 <= {fe_q0_s1[ADC_W-1], fe_q0_s1, {FE_CORR_FRAC_W{1'b0}}} - fe_dc_offset_q;

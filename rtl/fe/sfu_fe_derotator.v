@@ -37,8 +37,8 @@ module sfu_fe_derotator (
   localparam ANGLE_SHIFT = NCO_W - FE_ANGLE_W;
   localparam [FE_ROM_ADDR_W-1:0] QUARTER = 1 << FE_ROM_INDEX_W;
   localparam [FE_ROT_SUM_W-1:0] ROT_ROUND = 1 << (FE_COEF_FRAC_W - 1);
-  localparam HIGH_EXTEND_W = FE_ROT_SUM_W - FE_ROT_PROD_W - FE_COEF_LO_W;
-  localparam LOW_EXTEND_W = FE_ROT_SUM_W - FE_ROT_PROD_W;
+  localparam MID_SHIFT = FE_COEF_LO_W;
+  localparam HIGH_SHIFT = FE_COEF_LO_W + FE_COEF_MID_W;
   localparam SAMPLE_MAX = (1 << (SAMPLE_W - 1)) - 1;
   localparam SAMPLE_MIN = -(1 << (SAMPLE_W - 1));
 
@@ -62,6 +62,52 @@ module sfu_fe_derotator (
     end
   endfunction
 
+  // NCO word and phase add
+  // Synthesis builds a plain add as a ripple, so the carries of these 28-bit
+  // loops go through a prefix network written out by hand.
+  function [NCO_W-1:0] nco_sum;
+    input [NCO_W-1:0] a;
+    input [NCO_W-1:0] b;
+    reg [NCO_W-1:0] generate_bits;
+    reg [NCO_W-1:0] propagate_bits;
+    reg [NCO_W-1:0] next_generate;
+    reg [NCO_W-1:0] next_propagate;
+    integer span;
+    integer index;
+    begin
+      generate_bits  = a & b;
+      propagate_bits = a ^ b;
+      for (span = 1; span < NCO_W; span = span * 2) begin
+        next_generate  = generate_bits;
+        next_propagate = propagate_bits;
+        for (index = span; index < NCO_W; index = index + 1) begin
+          next_generate[index] = generate_bits[index] |
+              (propagate_bits[index] & generate_bits[index-span]);
+          next_propagate[index] = propagate_bits[index] & propagate_bits[index-span];
+        end
+        generate_bits  = next_generate;
+        propagate_bits = next_propagate;
+      end
+      nco_sum = a ^ b ^ {generate_bits[NCO_W-2:0], 1'b0};
+    end
+  endfunction
+
+  // product from its three coefficient parts
+  function [FE_ROT_SUM_W-1:0] join_parts;
+    input [FE_ROT_PROD_W-1:0] high;
+    input [FE_ROT_PROD_W-1:0] mid;
+    input [FE_ROT_PROD_W-1:0] low;
+    reg [FE_ROT_SUM_W-1:0] high_ext;
+    reg [FE_ROT_SUM_W-1:0] mid_ext;
+    reg [FE_ROT_SUM_W-1:0] low_ext;
+    begin
+      high_ext = {{(FE_ROT_SUM_W - FE_ROT_PROD_W) {high[FE_ROT_PROD_W-1]}}, high};
+      mid_ext = {{(FE_ROT_SUM_W - FE_ROT_PROD_W) {mid[FE_ROT_PROD_W-1]}}, mid};
+      low_ext = {{(FE_ROT_SUM_W - FE_ROT_PROD_W) {low[FE_ROT_PROD_W-1]}}, low};
+      join_parts = (high_ext << HIGH_SHIFT) + (mid_ext << MID_SHIFT) + low_ext;
+    end
+  endfunction
+
   // frequency word and phase
   // A clear wins over an add in the same cycle.
   always @(posedge clk or negedge rst_n) begin
@@ -72,8 +118,8 @@ module sfu_fe_derotator (
       fe_nco_word  <= {NCO_W{1'b0}};
       fe_nco_phase <= {NCO_W{1'b0}};
     end else begin
-      if (acq_nco_add) fe_nco_word <= fe_nco_word + acq_nco_step;
-      fe_nco_phase <= fe_nco_phase + {fe_nco_word[NCO_W-2:0], 1'b0};
+      if (acq_nco_add) fe_nco_word <= nco_sum(fe_nco_word, acq_nco_step);
+      fe_nco_phase <= nco_sum(fe_nco_phase, {fe_nco_word[NCO_W-2:0], 1'b0});
     end
   end
 
@@ -103,16 +149,22 @@ module sfu_fe_derotator (
       wire signed [SAMPLE_W-1:0] sample_i;
       wire signed [SAMPLE_W-1:0] sample_q;
       wire signed [FE_COEF_LO_W:0] cos_low;
+      wire signed [FE_COEF_MID_W:0] cos_mid;
       wire signed [FE_COEF_HI_W-1:0] cos_high;
       wire signed [FE_COEF_LO_W:0] sin_low;
+      wire signed [FE_COEF_MID_W:0] sin_mid;
       wire signed [FE_COEF_HI_W-1:0] sin_high;
       reg signed [FE_ROT_PROD_W-1:0] i_cos_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] i_cos_mid_s5;
       reg signed [FE_ROT_PROD_W-1:0] i_cos_high_s5;
       reg signed [FE_ROT_PROD_W-1:0] q_sin_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] q_sin_mid_s5;
       reg signed [FE_ROT_PROD_W-1:0] q_sin_high_s5;
       reg signed [FE_ROT_PROD_W-1:0] q_cos_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] q_cos_mid_s5;
       reg signed [FE_ROT_PROD_W-1:0] q_cos_high_s5;
       reg signed [FE_ROT_PROD_W-1:0] i_sin_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] i_sin_mid_s5;
       reg signed [FE_ROT_PROD_W-1:0] i_sin_high_s5;
       reg [FE_ROT_SUM_W-1:0] real_s6;
       reg [FE_ROT_SUM_W-1:0] imag_s6;
@@ -198,45 +250,47 @@ module sfu_fe_derotator (
       assign sample_i = fe_sample_s4[(2*lane)*SAMPLE_W+:SAMPLE_W];
       assign sample_q = fe_sample_s4[(2*lane+1)*SAMPLE_W+:SAMPLE_W];
       assign cos_low  = {1'b0, coef_cos_s4[FE_COEF_LO_W-1:0]};
-      assign cos_high = coef_cos_s4[FE_COEF_W-1:FE_COEF_LO_W];
+      assign cos_mid  = {1'b0, coef_cos_s4[HIGH_SHIFT-1:MID_SHIFT]};
+      assign cos_high = coef_cos_s4[FE_COEF_W-1:HIGH_SHIFT];
       assign sin_low  = {1'b0, coef_sin_s4[FE_COEF_LO_W-1:0]};
-      assign sin_high = coef_sin_s4[FE_COEF_W-1:FE_COEF_LO_W];
+      assign sin_mid  = {1'b0, coef_sin_s4[HIGH_SHIFT-1:MID_SHIFT]};
+      assign sin_high = coef_sin_s4[FE_COEF_W-1:HIGH_SHIFT];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          i_cos_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          i_cos_low_s5 <= {FE_ROT_PROD_W{1'b0}};
+          i_cos_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
           i_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_sin_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          q_sin_low_s5 <= {FE_ROT_PROD_W{1'b0}};
+          q_sin_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
           q_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_cos_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          q_cos_low_s5 <= {FE_ROT_PROD_W{1'b0}};
+          q_cos_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
           q_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
-          i_sin_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          i_sin_low_s5 <= {FE_ROT_PROD_W{1'b0}};
+          i_sin_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
           i_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
         end else begin
-          i_cos_low_s5  <= sample_i * cos_low;
+          i_cos_low_s5 <= sample_i * cos_low;
+          i_cos_mid_s5 <= sample_i * cos_mid;
           i_cos_high_s5 <= sample_i * cos_high;
-          q_sin_low_s5  <= sample_q * sin_low;
+          q_sin_low_s5 <= sample_q * sin_low;
+          q_sin_mid_s5 <= sample_q * sin_mid;
           q_sin_high_s5 <= sample_q * sin_high;
-          q_cos_low_s5  <= sample_q * cos_low;
+          q_cos_low_s5 <= sample_q * cos_low;
+          q_cos_mid_s5 <= sample_q * cos_mid;
           q_cos_high_s5 <= sample_q * cos_high;
-          i_sin_low_s5  <= sample_i * sin_low;
+          i_sin_low_s5 <= sample_i * sin_low;
+          i_sin_mid_s5 <= sample_i * sin_mid;
           i_sin_high_s5 <= sample_i * sin_high;
         end
       end
 
       // (I + jQ)(cos - j sin), rounded half up
-      assign i_cos = {
-        {HIGH_EXTEND_W{i_cos_high_s5[FE_ROT_PROD_W-1]}}, i_cos_high_s5, {FE_COEF_LO_W{1'b0}}
-      } + {{LOW_EXTEND_W{i_cos_low_s5[FE_ROT_PROD_W-1]}}, i_cos_low_s5};
-      assign q_sin = {
-        {HIGH_EXTEND_W{q_sin_high_s5[FE_ROT_PROD_W-1]}}, q_sin_high_s5, {FE_COEF_LO_W{1'b0}}
-      } + {{LOW_EXTEND_W{q_sin_low_s5[FE_ROT_PROD_W-1]}}, q_sin_low_s5};
-      assign q_cos = {
-        {HIGH_EXTEND_W{q_cos_high_s5[FE_ROT_PROD_W-1]}}, q_cos_high_s5, {FE_COEF_LO_W{1'b0}}
-      } + {{LOW_EXTEND_W{q_cos_low_s5[FE_ROT_PROD_W-1]}}, q_cos_low_s5};
-      assign i_sin = {
-        {HIGH_EXTEND_W{i_sin_high_s5[FE_ROT_PROD_W-1]}}, i_sin_high_s5, {FE_COEF_LO_W{1'b0}}
-      } + {{LOW_EXTEND_W{i_sin_low_s5[FE_ROT_PROD_W-1]}}, i_sin_low_s5};
+      assign i_cos = join_parts(i_cos_high_s5, i_cos_mid_s5, i_cos_low_s5);
+      assign q_sin = join_parts(q_sin_high_s5, q_sin_mid_s5, q_sin_low_s5);
+      assign q_cos = join_parts(q_cos_high_s5, q_cos_mid_s5, q_cos_low_s5);
+      assign i_sin = join_parts(i_sin_high_s5, i_sin_mid_s5, i_sin_low_s5);
       assign real_sum = i_cos + q_sin + ROT_ROUND;
       assign imag_sum = q_cos - i_sin + ROT_ROUND;
 

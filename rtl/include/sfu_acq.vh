@@ -54,7 +54,7 @@ localparam ACQ_DEC_SAMPLES = 64;
 localparam ACQ_MARGIN_SAMPLES = 48;
 
 // frame timing in cycles and symbols
-localparam ACQ_NCO_SETTLE = 32;
-localparam ACQ_ACC_DRAIN = 4;
+localparam ACQ_NCO_SETTLE = 16;
+localparam ACQ_ACC_DRAIN = 6;
 localparam ACQ_TIMEOUT_SYMBOLS = 1024;
 localparam ACQ_ACC_MAX = 1024;
