@@ -140,6 +140,10 @@ Ports
      - out
      - 11
      - Kused, held while ``acq_acc_ready`` is high.
+   * - ``acq_acc_sat``
+     - out
+     - 1
+     - A component saturated in the accumulation of the last frame, final with ``acq_frame_done``.
    * - ``fft_acc_rd_en``, ``fft_acc_rd_addr``
      - in
      - 1, 16 × (log2 N − 4)
@@ -294,6 +298,21 @@ meets a write still in flight. Grid symbol 0 writes the samples
 sign-extended without reading, and later symbols add to what is stored. Symbols after Kacc are not written, but the grid
 keeps counting and slipping so that jm stays exact.
 
+Saturation flag
+~~~~~~~~~~~~~~~
+
+``acq_acc_sat`` tells the host that the accumulated symbol was clipped. The
+first symbol of a frame only writes, so it clears the flag, and every later
+add of the frame that saturates a component sets it. The flag then holds until
+the first symbol of the next frame. It is set in the saturation stage, ahead
+of the write, so the drain covers it and it is final when ``acq_frame_done``
+pulses. The timestamp unit samples it in that cycle and carries it into the RX
+result and the CIR header.
+
+As an example, take ACC_WIDTH = 14, where a component ends at 8,191, and a
+pulse amplitude of 480. A frame of 16 symbols stays below the limit and keeps
+the flag clear, while a frame of 37 symbols clips and sets it.
+
 Marker and the end of a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -409,11 +428,14 @@ pulse per chip, a carrier and sample-clock offset, Gaussian noise and a
 front-end model with the NCO. It checks the status of every frame, b0 on a
 cycle, the marker placement, Kused, the slip sum against its own slip model
 from the observed step, and every accumulator word against its own
-saturating sum of the recorded samples. The bound checker
-``sfu_acq_checker`` asserts bank pairs, no accumulator access while the
-engine owns it, the ownership handshake, single-cycle frame_done with a
-valid status, the queue fill, and a tracked phase that moves by at most one
-chip per step. These runs passed:
+saturating sum of the recorded samples. The saturation flag taken with
+``acq_frame_done`` must match that sum, and the saturating run must see the
+flag both set and clear. The bound checker ``sfu_acq_checker`` asserts bank
+pairs, no accumulator access while the engine owns it, the ownership
+handshake, single-cycle frame_done with a valid status, a saturation flag
+that moves only with accumulator work in flight and no work left at the
+frame_done of a drained frame, the queue fill, and a tracked phase that moves
+by at most one chip per step. These runs passed:
 
 * N = 256, 512 and 1,024 (seeds 1 to 7): clean, marker-ended, ±20 ppm,
   10 ppm, short preamble during the estimate and below the minimum, lost
@@ -428,7 +450,7 @@ chip per step. These runs passed:
 * N = 256 and 1,024 with ``+LONG``: 1,011 accumulated symbols at +20 and
   −20 ppm (slip sums ±10,456 at N = 1,024).
 * N = 256 with ACC_WIDTH = 14 and a pulse amplitude of 480, where the
-  accumulator saturates.
+  accumulator saturates (flag set in 14 OK frames and clear in 3).
 * N = 256 and 1,024 from a random initial state of ``sfu_acq``.
 * The same testbench built with Verilator at N = 256.
 

@@ -13,6 +13,7 @@ module sfu_acq_checker #(
     input logic [3:0] acq_frame_status,
     input logic [39:0] acq_b0_time,
     input logic acq_acc_ready,
+    input logic acq_acc_sat,
     input logic acq_busy,
     input logic acq_nco_add,
     input logic acq_dc_freeze,
@@ -55,6 +56,17 @@ module sfu_acq_checker #(
   a_ready_after_drain :
   assert property ($rose(acq_acc_ready) |-> !acc_pending)
   else $error("accumulator handed over with writes in flight");
+
+  // The saturation flag moves only with accumulator work in flight, and
+  // none is left when a drained frame ends, so the flag is final there.
+  a_sat_with_work :
+  assert property (!acc_pending |=> $stable(acq_acc_sat))
+  else $error("saturation flag changed with no accumulator work in flight");
+
+  a_sat_final_at_done :
+  assert property (acq_frame_done && acq_frame_status inside {ST_OK, ST_RX_SHORT_PREAMBLE}
+      |-> !acc_pending)
+  else $error("frame_done with accumulator writes in flight");
 
   // ownership handshake
   a_ready_held :
@@ -131,6 +143,7 @@ bind sfu_acq sfu_acq_checker #(
     .acq_frame_status(acq_frame_status),
     .acq_b0_time(acq_b0_time),
     .acq_acc_ready(acq_acc_ready),
+    .acq_acc_sat(acq_acc_sat),
     .acq_busy(acq_busy),
     .acq_nco_add(acq_nco_add),
     .acq_dc_freeze(acq_dc_freeze),

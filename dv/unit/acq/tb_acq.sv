@@ -52,6 +52,7 @@ module tb_acq;
   wire [SLIP_SUM_W-1:0] acq_slip_sum;
   wire acq_acc_ready;
   wire [SYM_COUNT_W-1:0] acq_acc_count;
+  wire acq_acc_sat;
   wire [BANKS*ACC_WORD_W-1:0] acq_acc_rd_data;
 
   sfu_acq #(
@@ -91,6 +92,7 @@ module tb_acq;
       .acq_slip_sum(acq_slip_sum),
       .acq_acc_ready(acq_acc_ready),
       .acq_acc_count(acq_acc_count),
+      .acq_acc_sat(acq_acc_sat),
       .fft_acc_rd_en(fft_acc_rd_en),
       .fft_acc_rd_addr(fft_acc_rd_addr),
       .acq_acc_rd_data(acq_acc_rd_data),
@@ -114,6 +116,8 @@ module tb_acq;
   bit first_step_seen;
   int loop_steps;
   int nco_clears;
+  int sat_frames;
+  int clean_frames;
   int errors;
 
   // drive one pair a cycle through the front-end stand-in
@@ -246,14 +250,16 @@ module tb_acq;
   endtask
 
   // read the banks through the engine port and compare with our own sum
-  task automatic check_accumulator(longint b0, int used, ref int slips[]);
+  task automatic check_accumulator(longint b0, int used, bit sat_flag, ref int slips[]);
     int expect_i[];
     int expect_q[];
+    bit expect_sat;
     real magnitude_sum[];
     int mismatches;
     expect_i = new[FFT_N];
     expect_q = new[FFT_N];
     magnitude_sum = new[FFT_N];
+    expect_sat = 0;
     for (int j = 0; j < used; j++) begin
       for (int n = 0; n < FFT_N; n++) begin
         longint s = b0 + longint'(j) * FFT_N + slips[j] + n;
@@ -264,8 +270,11 @@ module tb_acq;
           expect_i[n] = record_i[s];
           expect_q[n] = record_q[s];
         end else begin
-          expect_i[n] = saturate(longint'(expect_i[n]) + record_i[s]);
-          expect_q[n] = saturate(longint'(expect_q[n]) + record_q[s]);
+          longint sum_i = longint'(expect_i[n]) + record_i[s];
+          longint sum_q = longint'(expect_q[n]) + record_q[s];
+          if (saturate(sum_i) != sum_i || saturate(sum_q) != sum_q) expect_sat = 1;
+          expect_i[n] = saturate(sum_i);
+          expect_q[n] = saturate(sum_q);
         end
       end
     end
@@ -332,6 +341,14 @@ module tb_acq;
       $error("accumulator: %0d of %0d indices differ", mismatches, FFT_N);
       errors++;
     end
+
+    // sticky saturation flag as sampled with frame_done
+    if (sat_flag != expect_sat) begin
+      $error("accumulator: saturation flag %0d, expected %0d", sat_flag, expect_sat);
+      errors++;
+    end
+    if (expect_sat) sat_frames++;
+    else clean_frames++;
   endtask
 
   task automatic release_banks();
@@ -346,6 +363,7 @@ module tb_acq;
                            int acc_symbols, int min_acc, int expect_status, int abort_after = -1,
                            int abort_kind = 0, bit hold = 0);
     bit seen;
+    bit sat_flag;
     int clears;
     longint b0;
     int guard;
@@ -390,6 +408,7 @@ module tb_acq;
     end else begin
       wait_done(longint'(preamble + 1100) * FFT_N / 2, seen);
     end
+    sat_flag = acq_acc_sat;
     if (!seen) begin
       $error("%s: no frame_done", name);
       errors++;
@@ -436,7 +455,7 @@ module tb_acq;
         $error("%s: acc_ready low after an OK frame", name);
         errors++;
       end
-      check_accumulator(b0, used, slips);
+      check_accumulator(b0, used, sat_flag, slips);
       if (!hold) release_banks();
     end
     frame = null;
@@ -501,6 +520,8 @@ module tb_acq;
     cycle = 0;
     errors = 0;
     nco_clears = 0;
+    sat_frames = 0;
+    clean_frames = 0;
     last_step = 0;
     fe_valid = 1'b0;
     fe_i0 = '0;
@@ -593,6 +614,14 @@ module tb_acq;
       run_frame("after_block_reset", -10.0, 2, 50, 1, 0, 0, ST_OK);
       run_frame("timeout", 0.0, 0, 1100, 0, 16, 0, ST_RX_MARKER_TIMEOUT);
       two_path_frames();
+    end
+
+    // A pulse this strong against a 14-bit word must saturate some frames,
+    // and the short frames of the run must stay clean.
+    $display("saturation flag set in %0d OK frames, clear in %0d", sat_frames, clean_frames);
+    if (ACC_WIDTH <= 14 && amplitude >= 400.0 && (sat_frames == 0 || clean_frames == 0)) begin
+      $error("saturation: %0d saturated and %0d clean frames", sat_frames, clean_frames);
+      errors++;
     end
 
     if (errors == 0) $display("PASS tb_acq FFT_N=%0d", FFT_N);
