@@ -27,8 +27,9 @@ module sfu_fe_checker (
   localparam WARMUP_W = 4;
 
   // cycles since reset, saturating
-  // Every property waits for settled, which is cleared by the reset, so no
-  // property needs a disable clause of its own.
+  // Every property waits for settled and is off during reset. The reset
+  // reaches warmup only at the first clock edge when rst_n starts low, so
+  // from a random initial state settled alone can be true at that edge.
   reg [WARMUP_W-1:0] warmup;
   wire settled;
 
@@ -57,6 +58,7 @@ module sfu_fe_checker (
 
   default clocking @(posedge clk);
   endclocking
+  default disable iff (!rst_n);
 
   // timebase
   a_time_low_zero :
