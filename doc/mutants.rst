@@ -52,8 +52,8 @@ Mutants
 
    * - m01
      - ``rtl/acq/sfu_acq_ctrl.v:229``
-     - ``ctrl_restart <= 1'b1;``
-     - ``ctrl_restart <= 1'b0;``
+     - ``acq_ctrl_restart <= 1'b1;``
+     - ``acq_ctrl_restart <= 1'b0;``
      - control
      - ``acq_n256``
 
@@ -136,8 +136,8 @@ Mutants
 
    * - m13
      - ``rtl/acq/sfu_acq_grid.v:181``
-     - ``if (residual_s1 > HALF_SAMPLE) begin``
-     - ``if (residual_s1 >= HALF_SAMPLE) begin``
+     - ``if (acq_residual_s1 > HALF_SAMPLE) begin``
+     - ``if (acq_residual_s1 >= HALF_SAMPLE) begin``
      - control
      - ``acq_grid_n256``
 
@@ -150,8 +150,8 @@ Mutants
 
    * - m15
      - ``rtl/acq/sfu_acq_grid.v:128``
-     - ``counting <= 1'b0;``
-     - ``counting <= 1'b1;``
+     - ``acq_counting <= 1'b0;``
+     - ``acq_counting <= 1'b1;``
      - control
      - ``acq_n256``
 
@@ -220,8 +220,8 @@ Mutants
 
    * - m25
      - ``rtl/acq/sfu_acq_ctrl.v:174``
-     - ``marker_seen <= 1'b0;``
-     - ``marker_seen <= 1'b1;``
+     - ``acq_marker_seen <= 1'b0;``
+     - ``acq_marker_seen <= 1'b1;``
      - data
      - proved equivalent
 
@@ -304,8 +304,8 @@ proofs are not vacuous.
 * m22: ``interp_edge_wait`` is read only together with ``interp_mag_valid``.
   Every ``interp_mag_valid`` comes down the reset valid pipeline from an
   ``interp_valid_s3``, which sets the register.
-* m25: ``marker_seen`` is read only in the estimate and accumulate states
-  (``ctrl_track``, the timeout and lost-lock terms and the marker branch).
+* m25: ``acq_marker_seen`` is read only in the estimate and accumulate states
+  (``acq_ctrl_track``, the timeout and lost-lock terms and the marker branch).
   The only way into the estimate state is the detection branch of the
   search state, which clears it.
 * m27: ``m_axis_tlast`` is only an output. It is written in every cycle in

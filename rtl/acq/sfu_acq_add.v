@@ -6,41 +6,41 @@
 module sfu_acq_add #(
     parameter WIDTH = 32
 ) (
-    input wire [WIDTH-1:0] add_a,
-    input wire [WIDTH-1:0] add_b,
-    input wire add_carry,
-    output wire [WIDTH-1:0] add_sum
+    input wire [WIDTH-1:0] acq_add_a,
+    input wire [WIDTH-1:0] acq_add_b,
+    input wire acq_add_carry,
+    output wire [WIDTH-1:0] acq_add_sum
 );
 
   // bit generate and propagate, the carry in joins bit 0
-  wire [WIDTH-1:0] bit_generate = add_a & add_b;
-  wire [WIDTH-1:0] bit_propagate = add_a ^ add_b;
+  wire [WIDTH-1:0] acq_bit_generate = acq_add_a & acq_add_b;
+  wire [WIDTH-1:0] acq_bit_propagate = acq_add_a ^ acq_add_b;
 
-  reg [WIDTH-1:0] group_generate;
-  reg [WIDTH-1:0] group_propagate;
-  reg [WIDTH-1:0] next_generate;
-  reg [WIDTH-1:0] next_propagate;
+  reg [WIDTH-1:0] acq_group_generate;
+  reg [WIDTH-1:0] acq_group_propagate;
+  reg [WIDTH-1:0] acq_next_generate;
+  reg [WIDTH-1:0] acq_next_propagate;
   integer span;
   integer index;
 
   // prefix levels
   always @(*) begin
-    group_generate = bit_generate;
-    group_propagate = bit_propagate;
-    group_generate[0] = bit_generate[0] | (bit_propagate[0] & add_carry);
+    acq_group_generate = acq_bit_generate;
+    acq_group_propagate = acq_bit_propagate;
+    acq_group_generate[0] = acq_bit_generate[0] | (acq_bit_propagate[0] & acq_add_carry);
     for (span = 1; span < WIDTH; span = span * 2) begin
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
+      acq_next_generate  = acq_group_generate;
+      acq_next_propagate = acq_group_propagate;
       for (index = span; index < WIDTH; index = index + 1) begin
-        next_generate[index] = group_generate[index] |
-            (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
+        acq_next_generate[index] = acq_group_generate[index] |
+            (acq_group_propagate[index] & acq_group_generate[index-span]);
+        acq_next_propagate[index] = acq_group_propagate[index] & acq_group_propagate[index-span];
       end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
+      acq_group_generate  = acq_next_generate;
+      acq_group_propagate = acq_next_propagate;
     end
   end
 
-  assign add_sum = bit_propagate ^ {group_generate[WIDTH-2:0], add_carry};
+  assign acq_add_sum = acq_bit_propagate ^ {acq_group_generate[WIDTH-2:0], acq_add_carry};
 
 endmodule

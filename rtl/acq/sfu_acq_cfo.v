@@ -11,20 +11,20 @@ module sfu_acq_cfo #(
 ) (
     clk,
     rst_n,
-    cfo_restart,
+    acq_cfo_restart,
     cfg_cfo_symbols,
     cfg_marker_frac,
-    trk_valid,
-    trk_i,
-    trk_q,
-    trk_held_i,
-    trk_held_q,
-    marker_hit,
-    cfo_track,
-    cfo_done,
-    cfo_step,
-    cfo_update,
-    cfo_update_step
+    acq_trk_valid,
+    acq_trk_i,
+    acq_trk_q,
+    acq_trk_held_i,
+    acq_trk_held_q,
+    acq_marker_hit,
+    acq_cfo_track,
+    acq_cfo_done,
+    acq_cfo_step,
+    acq_cfo_update,
+    acq_cfo_update_step
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -35,23 +35,23 @@ module sfu_acq_cfo #(
 
   input wire clk;
   input wire rst_n;
-  input wire cfo_restart;
-  input wire [3:0] cfg_cfo_symbols;
+  input wire acq_cfo_restart;
+  input wire [ACQ_SYM_CFG_W-1:0] cfg_cfo_symbols;
   input wire [FACTOR_W-1:0] cfg_marker_frac;
-  input wire trk_valid;
+  input wire acq_trk_valid;
   // Only the top bits of the correlation enter the products.
   // verilator lint_off UNUSEDSIGNAL
-  input wire [ACQ_CORR_W-1:0] trk_i;
-  input wire [ACQ_CORR_W-1:0] trk_q;
-  input wire [ACQ_CORR_W-1:0] trk_held_i;
-  input wire [ACQ_CORR_W-1:0] trk_held_q;
+  input wire [ACQ_CORR_W-1:0] acq_trk_i;
+  input wire [ACQ_CORR_W-1:0] acq_trk_q;
+  input wire [ACQ_CORR_W-1:0] acq_trk_held_i;
+  input wire [ACQ_CORR_W-1:0] acq_trk_held_q;
   // verilator lint_on UNUSEDSIGNAL
-  output reg marker_hit;
-  input wire cfo_track;
-  output reg cfo_done;
-  output reg signed [NCO_W-1:0] cfo_step;
-  output reg cfo_update;
-  output reg signed [NCO_W-1:0] cfo_update_step;
+  output reg acq_marker_hit;
+  input wire acq_cfo_track;
+  output reg acq_cfo_done;
+  output reg signed [NCO_W-1:0] acq_cfo_step;
+  output reg acq_cfo_update;
+  output reg signed [NCO_W-1:0] acq_cfo_update_step;
 
   localparam PROD_SHIFT = ACQ_CORR_W - ACQ_PROD_IN_W;
   localparam MUL_W = 2 * ACQ_PROD_IN_W;
@@ -87,47 +87,47 @@ module sfu_acq_cfo #(
   endfunction
 
   // current symbol at the held phase, previous and current picks
-  reg signed [ACQ_PROD_IN_W-1:0] cur_i;
-  reg signed [ACQ_PROD_IN_W-1:0] cur_q;
-  reg signed [ACQ_PROD_IN_W-1:0] prev_i;
-  reg signed [ACQ_PROD_IN_W-1:0] prev_q;
-  reg signed [ACQ_PROD_IN_W-1:0] pick_i;
-  reg signed [ACQ_PROD_IN_W-1:0] pick_q;
-  reg have_prev;
-  reg [9:0] prod_pipe;
-  reg [6:0] pair_pipe;
+  reg signed [ACQ_PROD_IN_W-1:0] acq_cur_i_s1;
+  reg signed [ACQ_PROD_IN_W-1:0] acq_cur_q_s1;
+  reg signed [ACQ_PROD_IN_W-1:0] acq_prev_i_s1;
+  reg signed [ACQ_PROD_IN_W-1:0] acq_prev_q_s1;
+  reg signed [ACQ_PROD_IN_W-1:0] acq_pick_i_s1;
+  reg signed [ACQ_PROD_IN_W-1:0] acq_pick_q_s1;
+  reg acq_have_prev;
+  reg [9:0] acq_prod_pipe;
+  reg [6:0] acq_pair_pipe;
 
   // With two paths of similar strength in neighbouring chip phases, the
   // picks of two symbols can differ in carrier phase by up to half a turn. So
   // the current symbol enters the product at the phase of the previous pick,
   // and its own pick waits to be the previous operand one symbol later.
   always @(posedge clk) begin
-    if (trk_valid) begin
-      cur_i  <= trk_held_i[ACQ_CORR_W-1:PROD_SHIFT];
-      cur_q  <= trk_held_q[ACQ_CORR_W-1:PROD_SHIFT];
-      prev_i <= pick_i;
-      prev_q <= pick_q;
-      pick_i <= trk_i[ACQ_CORR_W-1:PROD_SHIFT];
-      pick_q <= trk_q[ACQ_CORR_W-1:PROD_SHIFT];
+    if (acq_trk_valid) begin
+      acq_cur_i_s1  <= acq_trk_held_i[ACQ_CORR_W-1:PROD_SHIFT];
+      acq_cur_q_s1  <= acq_trk_held_q[ACQ_CORR_W-1:PROD_SHIFT];
+      acq_prev_i_s1 <= acq_pick_i_s1;
+      acq_prev_q_s1 <= acq_pick_q_s1;
+      acq_pick_i_s1 <= acq_trk_i[ACQ_CORR_W-1:PROD_SHIFT];
+      acq_pick_q_s1 <= acq_trk_q[ACQ_CORR_W-1:PROD_SHIFT];
     end
   end
 
   // products
-  wire signed [MUL_W-1:0] ii_product;
-  wire signed [MUL_W-1:0] qq_product;
-  wire signed [MUL_W-1:0] qi_product;
-  wire signed [MUL_W-1:0] iq_product;
-  wire signed [MUL_W-1:0] ipow_product;
-  wire signed [MUL_W-1:0] qpow_product;
+  wire signed [MUL_W-1:0] acq_ii_product;
+  wire signed [MUL_W-1:0] acq_qq_product;
+  wire signed [MUL_W-1:0] acq_qi_product;
+  wire signed [MUL_W-1:0] acq_iq_product;
+  wire signed [MUL_W-1:0] acq_ipow_product;
+  wire signed [MUL_W-1:0] acq_qpow_product;
 
   sfu_acq_mul #(
       .A_W(ACQ_PROD_IN_W),
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_ii (
       .clk(clk),
-      .mul_a(cur_i),
-      .mul_b(prev_i),
-      .mul_product(ii_product)
+      .acq_mul_a(acq_cur_i_s1),
+      .acq_mul_b(acq_prev_i_s1),
+      .acq_mul_product(acq_ii_product)
   );
 
   sfu_acq_mul #(
@@ -135,9 +135,9 @@ module sfu_acq_cfo #(
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_qq (
       .clk(clk),
-      .mul_a(cur_q),
-      .mul_b(prev_q),
-      .mul_product(qq_product)
+      .acq_mul_a(acq_cur_q_s1),
+      .acq_mul_b(acq_prev_q_s1),
+      .acq_mul_product(acq_qq_product)
   );
 
   sfu_acq_mul #(
@@ -145,9 +145,9 @@ module sfu_acq_cfo #(
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_qi (
       .clk(clk),
-      .mul_a(cur_q),
-      .mul_b(prev_i),
-      .mul_product(qi_product)
+      .acq_mul_a(acq_cur_q_s1),
+      .acq_mul_b(acq_prev_i_s1),
+      .acq_mul_product(acq_qi_product)
   );
 
   sfu_acq_mul #(
@@ -155,9 +155,9 @@ module sfu_acq_cfo #(
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_iq (
       .clk(clk),
-      .mul_a(cur_i),
-      .mul_b(prev_q),
-      .mul_product(iq_product)
+      .acq_mul_a(acq_cur_i_s1),
+      .acq_mul_b(acq_prev_q_s1),
+      .acq_mul_product(acq_iq_product)
   );
 
   sfu_acq_mul #(
@@ -165,9 +165,9 @@ module sfu_acq_cfo #(
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_ipow (
       .clk(clk),
-      .mul_a(pick_i),
-      .mul_b(pick_i),
-      .mul_product(ipow_product)
+      .acq_mul_a(acq_pick_i_s1),
+      .acq_mul_b(acq_pick_i_s1),
+      .acq_mul_product(acq_ipow_product)
   );
 
   sfu_acq_mul #(
@@ -175,70 +175,70 @@ module sfu_acq_cfo #(
       .B_W(ACQ_PROD_IN_W)
   ) u_mul_qpow (
       .clk(clk),
-      .mul_a(pick_q),
-      .mul_b(pick_q),
-      .mul_product(qpow_product)
+      .acq_mul_a(acq_pick_q_s1),
+      .acq_mul_b(acq_pick_q_s1),
+      .acq_mul_product(acq_qpow_product)
   );
 
   // sums of products
-  reg signed [ACQ_PROD_W-1:0] dot_re_s4;
-  reg signed [ACQ_PROD_W-1:0] dot_im_s4;
+  reg signed [ACQ_PROD_W-1:0] acq_dot_re_s6;
+  reg signed [ACQ_PROD_W-1:0] acq_dot_im_s6;
   // verilator lint_off UNUSEDSIGNAL
-  reg [ACQ_PROD_W-1:0] power_s4;
+  reg [ACQ_PROD_W-1:0] acq_power_s6;
   // verilator lint_on UNUSEDSIGNAL
 
-  wire [ACQ_PROD_W-1:0] dot_re;
-  wire [ACQ_PROD_W-1:0] dot_im;
-  wire [ACQ_PROD_W-1:0] power;
+  wire [ACQ_PROD_W-1:0] acq_dot_re;
+  wire [ACQ_PROD_W-1:0] acq_dot_im;
+  wire [ACQ_PROD_W-1:0] acq_power;
 
   sfu_acq_add #(
       .WIDTH(ACQ_PROD_W)
   ) u_add_re (
-      .add_a({ii_product[MUL_W-1], ii_product}),
-      .add_b({qq_product[MUL_W-1], qq_product}),
-      .add_carry(1'b0),
-      .add_sum(dot_re)
+      .acq_add_a({acq_ii_product[MUL_W-1], acq_ii_product}),
+      .acq_add_b({acq_qq_product[MUL_W-1], acq_qq_product}),
+      .acq_add_carry(1'b0),
+      .acq_add_sum(acq_dot_re)
   );
 
   sfu_acq_add #(
       .WIDTH(ACQ_PROD_W)
   ) u_add_im (
-      .add_a({qi_product[MUL_W-1], qi_product}),
-      .add_b(~{iq_product[MUL_W-1], iq_product}),
-      .add_carry(1'b1),
-      .add_sum(dot_im)
+      .acq_add_a({acq_qi_product[MUL_W-1], acq_qi_product}),
+      .acq_add_b(~{acq_iq_product[MUL_W-1], acq_iq_product}),
+      .acq_add_carry(1'b1),
+      .acq_add_sum(acq_dot_im)
   );
 
   sfu_acq_add #(
       .WIDTH(ACQ_PROD_W)
   ) u_add_power (
-      .add_a({ipow_product[MUL_W-1], ipow_product}),
-      .add_b({qpow_product[MUL_W-1], qpow_product}),
-      .add_carry(1'b0),
-      .add_sum(power)
+      .acq_add_a({acq_ipow_product[MUL_W-1], acq_ipow_product}),
+      .acq_add_b({acq_qpow_product[MUL_W-1], acq_qpow_product}),
+      .acq_add_carry(1'b0),
+      .acq_add_sum(acq_power)
   );
 
   always @(posedge clk) begin
-    dot_re_s4 <= dot_re;
-    dot_im_s4 <= dot_im;
-    power_s4  <= power;
+    acq_dot_re_s6 <= acq_dot_re;
+    acq_dot_im_s6 <= acq_dot_im;
+    acq_power_s6  <= acq_power;
   end
 
   // marker threshold from the previous power
-  wire [ACQ_PROD_W-ACQ_POWER_SHIFT-1:0] power_scaled = power_s4[ACQ_PROD_W-1:ACQ_POWER_SHIFT];
+  wire [ACQ_PROD_W-ACQ_POWER_SHIFT-1:0] acq_power_scaled = acq_power_s6[ACQ_PROD_W-1:ACQ_POWER_SHIFT];
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [ACQ_PROD_W-ACQ_POWER_SHIFT+FACTOR_W+1:0] marker_product;
+  wire signed [ACQ_PROD_W-ACQ_POWER_SHIFT+FACTOR_W+1:0] acq_marker_product;
   // verilator lint_on UNUSEDSIGNAL
-  reg signed [ACQ_PROD_W:0] marker_limit;
-  wire [ACQ_PROD_W:0] marker_sum;
+  reg signed [ACQ_PROD_W:0] acq_marker_limit;
+  wire [ACQ_PROD_W:0] acq_marker_sum;
 
   sfu_acq_add #(
       .WIDTH(ACQ_PROD_W + 1)
   ) u_add_marker (
-      .add_a({dot_re_s4[ACQ_PROD_W-1], dot_re_s4}),
-      .add_b(marker_limit),
-      .add_carry(1'b0),
-      .add_sum(marker_sum)
+      .acq_add_a({acq_dot_re_s6[ACQ_PROD_W-1], acq_dot_re_s6}),
+      .acq_add_b(acq_marker_limit),
+      .acq_add_carry(1'b0),
+      .acq_add_sum(acq_marker_sum)
   );
 
   sfu_acq_mul #(
@@ -246,32 +246,32 @@ module sfu_acq_cfo #(
       .B_W(FACTOR_W + 1)
   ) u_mul_marker (
       .clk(clk),
-      .mul_a({1'b0, power_scaled}),
-      .mul_b({1'b0, cfg_marker_frac}),
-      .mul_product(marker_product)
+      .acq_mul_a({1'b0, acq_power_scaled}),
+      .acq_mul_b({1'b0, cfg_marker_frac}),
+      .acq_mul_product(acq_marker_product)
   );
 
   always @(posedge clk) begin
-    if (prod_pipe[9]) begin
-      marker_limit <= marker_product[ACQ_PROD_W:0];
+    if (acq_prod_pipe[9]) begin
+      acq_marker_limit <= acq_marker_product[ACQ_PROD_W:0];
     end
   end
 
   // marker decision and the terms of the carrier sums
-  reg marker_below_s5;
-  reg dot_left_s5;
-  reg signed [ACQ_PROD_W-1:0] dot_re_s5;
-  reg signed [ACQ_PROD_W-1:0] dot_im_s5;
-  reg signed [ACQ_PROD_W-1:0] term_re_s5;
-  reg signed [ACQ_PROD_W-1:0] term_im_s5;
+  reg acq_marker_below_s7;
+  reg acq_dot_left_s7;
+  reg signed [ACQ_PROD_W-1:0] acq_dot_re_s7;
+  reg signed [ACQ_PROD_W-1:0] acq_dot_im_s7;
+  reg signed [ACQ_PROD_W-1:0] acq_term_re_s7;
+  reg signed [ACQ_PROD_W-1:0] acq_term_im_s7;
 
   always @(posedge clk) begin
-    marker_below_s5 <= marker_sum[ACQ_PROD_W];
-    dot_left_s5 <= dot_re_s4[ACQ_PROD_W-1];
-    dot_re_s5 <= dot_re_s4;
-    dot_im_s5 <= dot_im_s4;
-    term_re_s5 <= dot_re_s4 >>> ACQ_CFO_SHIFT;
-    term_im_s5 <= dot_im_s4 >>> ACQ_CFO_SHIFT;
+    acq_marker_below_s7 <= acq_marker_sum[ACQ_PROD_W];
+    acq_dot_left_s7 <= acq_dot_re_s6[ACQ_PROD_W-1];
+    acq_dot_re_s7 <= acq_dot_re_s6;
+    acq_dot_im_s7 <= acq_dot_im_s6;
+    acq_term_re_s7 <= acq_dot_re_s6 >>> ACQ_CFO_SHIFT;
+    acq_term_im_s7 <= acq_dot_im_s6 >>> ACQ_CFO_SHIFT;
   end
 
   // carrier sums
@@ -281,101 +281,101 @@ module sfu_acq_cfo #(
   localparam SUM_LOW_W = ACQ_PROD_W / 2;
   localparam SUM_HIGH_W = ACQ_PROD_W - SUM_LOW_W;
 
-  reg [3:0] cfo_needed;
-  reg [3:0] cfo_count;
-  reg [SUM_LOW_W-1:0] sum_re_low;
-  reg [SUM_LOW_W-1:0] sum_im_low;
-  reg [SUM_HIGH_W-1:0] sum_re_high;
-  reg [SUM_HIGH_W-1:0] sum_im_high;
-  reg [SUM_HIGH_W-1:0] term_re_high;
-  reg [SUM_HIGH_W-1:0] term_im_high;
-  reg carry_re;
-  reg carry_im;
-  reg high_pending;
-  reg cordic_request;
-  reg [1:0] request_delay;
-  reg cordic_busy;
-  reg cordic_half;
-  reg cordic_last;
-  reg cordic_start;
-  reg loop_run;
-  reg [ITER_W-1:0] cordic_iter;
-  reg signed [ACQ_CORDIC_W-1:0] cordic_x;
-  reg signed [ACQ_CORDIC_W-1:0] cordic_y;
-  reg signed [ACQ_ANGLE_W-1:0] cordic_z;
+  reg [3:0] acq_cfo_needed;
+  reg [3:0] acq_cfo_count;
+  reg [SUM_LOW_W-1:0] acq_sum_re_low;
+  reg [SUM_LOW_W-1:0] acq_sum_im_low;
+  reg [SUM_HIGH_W-1:0] acq_sum_re_high;
+  reg [SUM_HIGH_W-1:0] acq_sum_im_high;
+  reg [SUM_HIGH_W-1:0] acq_term_re_high_s8;
+  reg [SUM_HIGH_W-1:0] acq_term_im_high_s8;
+  reg acq_carry_re_s8;
+  reg acq_carry_im_s8;
+  reg acq_high_pending;
+  reg acq_cordic_request;
+  reg [1:0] acq_request_delay;
+  reg acq_cordic_busy;
+  reg acq_cordic_half;
+  reg acq_cordic_last;
+  reg acq_cordic_start;
+  reg acq_loop_run;
+  reg [ITER_W-1:0] acq_cordic_iter;
+  reg signed [ACQ_CORDIC_W-1:0] acq_cordic_x;
+  reg signed [ACQ_CORDIC_W-1:0] acq_cordic_y;
+  reg signed [ACQ_ANGLE_W-1:0] acq_cordic_z;
 
-  wire pair_ready = prod_pipe[6] && pair_pipe[6];
-  wire [SUM_LOW_W:0] sum_re_low_next = {1'b0, sum_re_low} + {1'b0, term_re_s5[SUM_LOW_W-1:0]};
-  wire [SUM_LOW_W:0] sum_im_low_next = {1'b0, sum_im_low} + {1'b0, term_im_s5[SUM_LOW_W-1:0]};
-  wire signed [ACQ_PROD_W-1:0] sum_re = {sum_re_high, sum_re_low};
-  wire signed [ACQ_PROD_W-1:0] sum_im = {sum_im_high, sum_im_low};
+  wire acq_pair_ready = acq_prod_pipe[6] && acq_pair_pipe[6];
+  wire [SUM_LOW_W:0] acq_sum_re_low_next = {1'b0, acq_sum_re_low} + {1'b0, acq_term_re_s7[SUM_LOW_W-1:0]};
+  wire [SUM_LOW_W:0] acq_sum_im_low_next = {1'b0, acq_sum_im_low} + {1'b0, acq_term_im_s7[SUM_LOW_W-1:0]};
+  wire signed [ACQ_PROD_W-1:0] acq_sum_re = {acq_sum_re_high, acq_sum_re_low};
+  wire signed [ACQ_PROD_W-1:0] acq_sum_im = {acq_sum_im_high, acq_sum_im_low};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      have_prev <= 1'b0;
-      prod_pipe <= 10'd0;
-      pair_pipe <= 7'd0;
-      marker_hit <= 1'b0;
-      cfo_needed <= ACQ_CFO_DEFAULT;
-      cfo_count <= 4'd0;
-      sum_re_low <= {SUM_LOW_W{1'b0}};
-      sum_im_low <= {SUM_LOW_W{1'b0}};
-      sum_re_high <= {SUM_HIGH_W{1'b0}};
-      sum_im_high <= {SUM_HIGH_W{1'b0}};
-      term_re_high <= {SUM_HIGH_W{1'b0}};
-      term_im_high <= {SUM_HIGH_W{1'b0}};
-      carry_re <= 1'b0;
-      carry_im <= 1'b0;
-      high_pending <= 1'b0;
-      cordic_request <= 1'b0;
-      request_delay <= 2'b00;
-      cordic_start <= 1'b0;
-      loop_run <= 1'b0;
+      acq_have_prev <= 1'b0;
+      acq_prod_pipe <= 10'd0;
+      acq_pair_pipe <= 7'd0;
+      acq_marker_hit <= 1'b0;
+      acq_cfo_needed <= ACQ_CFO_DEFAULT;
+      acq_cfo_count <= 4'd0;
+      acq_sum_re_low <= {SUM_LOW_W{1'b0}};
+      acq_sum_im_low <= {SUM_LOW_W{1'b0}};
+      acq_sum_re_high <= {SUM_HIGH_W{1'b0}};
+      acq_sum_im_high <= {SUM_HIGH_W{1'b0}};
+      acq_term_re_high_s8 <= {SUM_HIGH_W{1'b0}};
+      acq_term_im_high_s8 <= {SUM_HIGH_W{1'b0}};
+      acq_carry_re_s8 <= 1'b0;
+      acq_carry_im_s8 <= 1'b0;
+      acq_high_pending <= 1'b0;
+      acq_cordic_request <= 1'b0;
+      acq_request_delay <= 2'b00;
+      acq_cordic_start <= 1'b0;
+      acq_loop_run <= 1'b0;
     end else begin
-      prod_pipe <= {prod_pipe[8:0], trk_valid && !cfo_restart};
-      pair_pipe <= {pair_pipe[5:0], trk_valid && have_prev && !cfo_restart};
-      marker_hit <= 1'b0;
-      cordic_request <= 1'b0;
-      request_delay <= {request_delay[0], cordic_request} & {2{!cfo_restart}};
-      cordic_start <= request_delay[1] && !cfo_restart;
-      high_pending <= 1'b0;
-      if (cfo_restart) begin
-        have_prev <= 1'b0;
-        prod_pipe <= 10'd0;
-        pair_pipe <= 7'd0;
-        cfo_needed <= (cfg_cfo_symbols == 4'd0) ? ACQ_CFO_DEFAULT : cfg_cfo_symbols;
-        cfo_count <= 4'd0;
-        sum_re_low <= {SUM_LOW_W{1'b0}};
-        sum_im_low <= {SUM_LOW_W{1'b0}};
-        sum_re_high <= {SUM_HIGH_W{1'b0}};
-        sum_im_high <= {SUM_HIGH_W{1'b0}};
+      acq_prod_pipe <= {acq_prod_pipe[8:0], acq_trk_valid && !acq_cfo_restart};
+      acq_pair_pipe <= {acq_pair_pipe[5:0], acq_trk_valid && acq_have_prev && !acq_cfo_restart};
+      acq_marker_hit <= 1'b0;
+      acq_cordic_request <= 1'b0;
+      acq_request_delay <= {acq_request_delay[0], acq_cordic_request} & {2{!acq_cfo_restart}};
+      acq_cordic_start <= acq_request_delay[1] && !acq_cfo_restart;
+      acq_high_pending <= 1'b0;
+      if (acq_cfo_restart) begin
+        acq_have_prev   <= 1'b0;
+        acq_prod_pipe   <= 10'd0;
+        acq_pair_pipe   <= 7'd0;
+        acq_cfo_needed  <= (cfg_cfo_symbols == 4'd0) ? ACQ_CFO_DEFAULT : cfg_cfo_symbols;
+        acq_cfo_count   <= 4'd0;
+        acq_sum_re_low  <= {SUM_LOW_W{1'b0}};
+        acq_sum_im_low  <= {SUM_LOW_W{1'b0}};
+        acq_sum_re_high <= {SUM_HIGH_W{1'b0}};
+        acq_sum_im_high <= {SUM_HIGH_W{1'b0}};
       end else begin
-        if (trk_valid) begin
-          have_prev <= 1'b1;
+        if (acq_trk_valid) begin
+          acq_have_prev <= 1'b1;
         end
-        if (high_pending) begin
-          sum_re_high <= sum_re_high + term_re_high + {{(SUM_HIGH_W - 1) {1'b0}}, carry_re};
-          sum_im_high <= sum_im_high + term_im_high + {{(SUM_HIGH_W - 1) {1'b0}}, carry_im};
+        if (acq_high_pending) begin
+          acq_sum_re_high <= acq_sum_re_high + acq_term_re_high_s8 + {{(SUM_HIGH_W - 1) {1'b0}}, acq_carry_re_s8};
+          acq_sum_im_high <= acq_sum_im_high + acq_term_im_high_s8 + {{(SUM_HIGH_W - 1) {1'b0}}, acq_carry_im_s8};
         end
-        if (pair_ready) begin
-          marker_hit <= marker_below_s5;
-          if (cfo_count != cfo_needed) begin
-            {carry_re, sum_re_low} <= sum_re_low_next;
-            {carry_im, sum_im_low} <= sum_im_low_next;
-            term_re_high <= term_re_s5[ACQ_PROD_W-1:SUM_LOW_W];
-            term_im_high <= term_im_s5[ACQ_PROD_W-1:SUM_LOW_W];
-            high_pending <= 1'b1;
-            cfo_count <= cfo_count + 4'd1;
-            cordic_request <= (cfo_count + 4'd1 == cfo_needed);
-            loop_run <= 1'b0;
-          end else if (cfo_track && !marker_below_s5 && !dot_left_s5) begin
+        if (acq_pair_ready) begin
+          acq_marker_hit <= acq_marker_below_s7;
+          if (acq_cfo_count != acq_cfo_needed) begin
+            {acq_carry_re_s8, acq_sum_re_low} <= acq_sum_re_low_next;
+            {acq_carry_im_s8, acq_sum_im_low} <= acq_sum_im_low_next;
+            acq_term_re_high_s8 <= acq_term_re_s7[ACQ_PROD_W-1:SUM_LOW_W];
+            acq_term_im_high_s8 <= acq_term_im_s7[ACQ_PROD_W-1:SUM_LOW_W];
+            acq_high_pending <= 1'b1;
+            acq_cfo_count <= acq_cfo_count + 4'd1;
+            acq_cordic_request <= (acq_cfo_count + 4'd1 == acq_cfo_needed);
+            acq_loop_run <= 1'b0;
+          end else if (acq_cfo_track && !acq_marker_below_s7 && !acq_dot_left_s7) begin
             // one symbol's rotation for the tracking loop
-            sum_re_low <= dot_re_s5[SUM_LOW_W-1:0];
-            sum_im_low <= dot_im_s5[SUM_LOW_W-1:0];
-            sum_re_high <= dot_re_s5[ACQ_PROD_W-1:SUM_LOW_W];
-            sum_im_high <= dot_im_s5[ACQ_PROD_W-1:SUM_LOW_W];
-            cordic_request <= 1'b1;
-            loop_run <= 1'b1;
+            acq_sum_re_low <= acq_dot_re_s7[SUM_LOW_W-1:0];
+            acq_sum_im_low <= acq_dot_im_s7[SUM_LOW_W-1:0];
+            acq_sum_re_high <= acq_dot_re_s7[ACQ_PROD_W-1:SUM_LOW_W];
+            acq_sum_im_high <= acq_dot_im_s7[ACQ_PROD_W-1:SUM_LOW_W];
+            acq_cordic_request <= 1'b1;
+            acq_loop_run <= 1'b1;
           end
         end
       end
@@ -388,123 +388,123 @@ module sfu_acq_cfo #(
   // turned by half a turn so the iterations converge.
   localparam HALF_W = ACQ_CORDIC_W / 2;
 
-  wire signed [ACQ_CORDIC_W-1:0] start_x = {sum_re[ACQ_PROD_W-1], sum_re};
-  wire signed [ACQ_CORDIC_W-1:0] start_y = {sum_im[ACQ_PROD_W-1], sum_im};
-  wire signed [NCO_W-1:0] angle_ext = {cordic_z, {(NCO_W - ACQ_ANGLE_W) {1'b0}}};
-  wire rotate_down_now = cordic_y > 0;
-  wire signed [ACQ_CORDIC_W-1:0] shifted_x = cordic_x >>> cordic_iter;
-  wire signed [ACQ_CORDIC_W-1:0] shifted_y = cordic_y >>> cordic_iter;
-  reg [ACQ_CORDIC_W-1:0] step_x;
-  reg [ACQ_CORDIC_W-1:0] step_y;
-  reg carry_x;
-  reg carry_y;
-  reg signed [ACQ_ANGLE_W-1:0] atan_step;
-  reg rotate_down;
+  wire signed [ACQ_CORDIC_W-1:0] acq_start_x = {acq_sum_re[ACQ_PROD_W-1], acq_sum_re};
+  wire signed [ACQ_CORDIC_W-1:0] acq_start_y = {acq_sum_im[ACQ_PROD_W-1], acq_sum_im};
+  wire signed [NCO_W-1:0] acq_angle_ext = {acq_cordic_z, {(NCO_W - ACQ_ANGLE_W) {1'b0}}};
+  wire acq_rotate_down_now = acq_cordic_y > 0;
+  wire signed [ACQ_CORDIC_W-1:0] acq_shifted_x = acq_cordic_x >>> acq_cordic_iter;
+  wire signed [ACQ_CORDIC_W-1:0] acq_shifted_y = acq_cordic_y >>> acq_cordic_iter;
+  reg [ACQ_CORDIC_W-1:0] acq_step_x;
+  reg [ACQ_CORDIC_W-1:0] acq_step_y;
+  reg acq_carry_x;
+  reg acq_carry_y;
+  reg signed [ACQ_ANGLE_W-1:0] acq_atan_step;
+  reg acq_rotate_down;
 
   // x + y/2^i and y - x/2^i when turning down, the opposite signs otherwise
   always @(posedge clk) begin
-    step_x <= rotate_down_now ? shifted_y : ~shifted_y;
-    step_y <= rotate_down_now ? ~shifted_x : shifted_x;
-    carry_x <= !rotate_down_now;
-    carry_y <= rotate_down_now;
-    atan_step <= cordic_atan(cordic_iter);
-    rotate_down <= rotate_down_now;
+    acq_step_x <= acq_rotate_down_now ? acq_shifted_y : ~acq_shifted_y;
+    acq_step_y <= acq_rotate_down_now ? ~acq_shifted_x : acq_shifted_x;
+    acq_carry_x <= !acq_rotate_down_now;
+    acq_carry_y <= acq_rotate_down_now;
+    acq_atan_step <= cordic_atan(acq_cordic_iter);
+    acq_rotate_down <= acq_rotate_down_now;
   end
 
-  wire [ACQ_CORDIC_W-1:0] next_x;
-  wire [ACQ_CORDIC_W-1:0] next_y;
+  wire [ACQ_CORDIC_W-1:0] acq_next_x;
+  wire [ACQ_CORDIC_W-1:0] acq_next_y;
 
   sfu_acq_add #(
       .WIDTH(ACQ_CORDIC_W)
   ) u_add_x (
-      .add_a(cordic_x),
-      .add_b(step_x),
-      .add_carry(carry_x),
-      .add_sum(next_x)
+      .acq_add_a(acq_cordic_x),
+      .acq_add_b(acq_step_x),
+      .acq_add_carry(acq_carry_x),
+      .acq_add_sum(acq_next_x)
   );
 
   sfu_acq_add #(
       .WIDTH(ACQ_CORDIC_W)
   ) u_add_y (
-      .add_a(cordic_y),
-      .add_b(step_y),
-      .add_carry(carry_y),
-      .add_sum(next_y)
+      .acq_add_a(acq_cordic_y),
+      .acq_add_b(acq_step_y),
+      .acq_add_carry(acq_carry_y),
+      .acq_add_sum(acq_next_y)
   );
 
   // half-turn of the start vector
   // The negation runs in two halves over two cycles on the settled sums, and
   // the CORDIC starts two cycles later to match.
-  reg [HALF_W:0] negated_x_low;
-  reg [HALF_W:0] negated_y_low;
-  reg [ACQ_CORDIC_W-HALF_W-1:0] negated_x_high;
-  reg [ACQ_CORDIC_W-HALF_W-1:0] negated_y_high;
-  reg start_left;
+  reg [HALF_W:0] acq_negated_x_low;
+  reg [HALF_W:0] acq_negated_y_low;
+  reg [ACQ_CORDIC_W-HALF_W-1:0] acq_negated_x_high;
+  reg [ACQ_CORDIC_W-HALF_W-1:0] acq_negated_y_high;
+  reg acq_start_left;
 
   always @(posedge clk) begin
-    negated_x_low <= {1'b0, ~start_x[HALF_W-1:0]} + 1'b1;
-    negated_y_low <= {1'b0, ~start_y[HALF_W-1:0]} + 1'b1;
-    negated_x_high <= ~start_x[ACQ_CORDIC_W-1:HALF_W] + {{(ACQ_CORDIC_W - HALF_W - 1) {1'b0}}, negated_x_low[HALF_W]};
-    negated_y_high <= ~start_y[ACQ_CORDIC_W-1:HALF_W] + {{(ACQ_CORDIC_W - HALF_W - 1) {1'b0}}, negated_y_low[HALF_W]};
-    start_left <= start_x[ACQ_CORDIC_W-1];
+    acq_negated_x_low <= {1'b0, ~acq_start_x[HALF_W-1:0]} + 1'b1;
+    acq_negated_y_low <= {1'b0, ~acq_start_y[HALF_W-1:0]} + 1'b1;
+    acq_negated_x_high <= ~acq_start_x[ACQ_CORDIC_W-1:HALF_W] + {{(ACQ_CORDIC_W - HALF_W - 1) {1'b0}}, acq_negated_x_low[HALF_W]};
+    acq_negated_y_high <= ~acq_start_y[ACQ_CORDIC_W-1:HALF_W] + {{(ACQ_CORDIC_W - HALF_W - 1) {1'b0}}, acq_negated_y_low[HALF_W]};
+    acq_start_left <= acq_start_x[ACQ_CORDIC_W-1];
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cordic_busy <= 1'b0;
-      cordic_half <= 1'b0;
-      cordic_iter <= {ITER_W{1'b0}};
-      cordic_x <= {ACQ_CORDIC_W{1'b0}};
-      cordic_y <= {ACQ_CORDIC_W{1'b0}};
-      cordic_z <= {ACQ_ANGLE_W{1'b0}};
-      cordic_last <= 1'b0;
-      cfo_done <= 1'b0;
-      cfo_step <= {NCO_W{1'b0}};
-      cfo_update <= 1'b0;
-      cfo_update_step <= {NCO_W{1'b0}};
+      acq_cordic_busy <= 1'b0;
+      acq_cordic_half <= 1'b0;
+      acq_cordic_iter <= {ITER_W{1'b0}};
+      acq_cordic_x <= {ACQ_CORDIC_W{1'b0}};
+      acq_cordic_y <= {ACQ_CORDIC_W{1'b0}};
+      acq_cordic_z <= {ACQ_ANGLE_W{1'b0}};
+      acq_cordic_last <= 1'b0;
+      acq_cfo_done <= 1'b0;
+      acq_cfo_step <= {NCO_W{1'b0}};
+      acq_cfo_update <= 1'b0;
+      acq_cfo_update_step <= {NCO_W{1'b0}};
     end else begin
-      cfo_done <= 1'b0;
-      cfo_update <= 1'b0;
-      cordic_last <= 1'b0;
-      if (cfo_restart) begin
-        cordic_busy <= 1'b0;
-      end else if (cordic_start) begin
-        cordic_busy <= 1'b1;
-        cordic_half <= 1'b0;
-        cordic_iter <= {ITER_W{1'b0}};
-        if (start_left) begin
-          cordic_x <= {negated_x_high, negated_x_low[HALF_W-1:0]};
-          cordic_y <= {negated_y_high, negated_y_low[HALF_W-1:0]};
-          cordic_z <= {1'b1, {(ACQ_ANGLE_W - 1) {1'b0}}};
+      acq_cfo_done <= 1'b0;
+      acq_cfo_update <= 1'b0;
+      acq_cordic_last <= 1'b0;
+      if (acq_cfo_restart) begin
+        acq_cordic_busy <= 1'b0;
+      end else if (acq_cordic_start) begin
+        acq_cordic_busy <= 1'b1;
+        acq_cordic_half <= 1'b0;
+        acq_cordic_iter <= {ITER_W{1'b0}};
+        if (acq_start_left) begin
+          acq_cordic_x <= {acq_negated_x_high, acq_negated_x_low[HALF_W-1:0]};
+          acq_cordic_y <= {acq_negated_y_high, acq_negated_y_low[HALF_W-1:0]};
+          acq_cordic_z <= {1'b1, {(ACQ_ANGLE_W - 1) {1'b0}}};
         end else begin
-          cordic_x <= start_x;
-          cordic_y <= start_y;
-          cordic_z <= {ACQ_ANGLE_W{1'b0}};
+          acq_cordic_x <= acq_start_x;
+          acq_cordic_y <= acq_start_y;
+          acq_cordic_z <= {ACQ_ANGLE_W{1'b0}};
         end
-      end else if (cordic_busy) begin
-        cordic_half <= !cordic_half;
-        if (cordic_half) begin
-          cordic_x <= next_x;
-          cordic_y <= next_y;
-          if (rotate_down) begin
-            cordic_z <= cordic_z + atan_step;
+      end else if (acq_cordic_busy) begin
+        acq_cordic_half <= !acq_cordic_half;
+        if (acq_cordic_half) begin
+          acq_cordic_x <= acq_next_x;
+          acq_cordic_y <= acq_next_y;
+          if (acq_rotate_down) begin
+            acq_cordic_z <= acq_cordic_z + acq_atan_step;
           end else begin
-            cordic_z <= cordic_z - atan_step;
+            acq_cordic_z <= acq_cordic_z - acq_atan_step;
           end
-          cordic_iter <= cordic_iter + 1'b1;
-          if (cordic_iter == ACQ_CORDIC_STEPS - 1) begin
-            cordic_busy <= 1'b0;
-            cordic_last <= 1'b1;
+          acq_cordic_iter <= acq_cordic_iter + 1'b1;
+          if (acq_cordic_iter == ACQ_CORDIC_STEPS - 1) begin
+            acq_cordic_busy <= 1'b0;
+            acq_cordic_last <= 1'b1;
           end
         end
       end
-      if (cordic_last && !cfo_restart) begin
-        if (loop_run) begin
-          cfo_update_step <= angle_ext >>> (LOG2N + ACQ_LOOP_SHIFT);
-          cfo_update <= 1'b1;
+      if (acq_cordic_last && !acq_cfo_restart) begin
+        if (acq_loop_run) begin
+          acq_cfo_update_step <= acq_angle_ext >>> (LOG2N + ACQ_LOOP_SHIFT);
+          acq_cfo_update <= 1'b1;
         end else begin
-          cfo_step <= angle_ext >>> LOG2N;
-          cfo_done <= 1'b1;
+          acq_cfo_step <= acq_angle_ext >>> LOG2N;
+          acq_cfo_done <= 1'b1;
         end
       end
     end

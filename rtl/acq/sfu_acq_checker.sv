@@ -4,33 +4,58 @@ module sfu_acq_checker #(
     parameter FFT_N = 1024,
     parameter ACC_WIDTH = 20
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic host_rx_reset,
-    input logic fft_acc_rd_en,
-    input logic fft_acc_release,
-    input logic acq_frame_done,
-    input logic [3:0] acq_frame_status,
-    input logic [39:0] acq_b0_time,
-    input logic acq_acc_ready,
-    input logic acq_acc_sat,
-    input logic acq_busy,
-    input logic acq_nco_add,
-    input logic acq_dc_freeze,
-    input logic [15:0] acc_bank_rd,
-    input logic [15:0] acc_bank_wr,
-    input logic acc_pending,
-    input logic dly_running,
-    input logic dly_underrun,
-    input logic grid_drop,
-    input logic grid_repeat,
-    input logic det_hit,
-    input logic [$clog2(FFT_N)-3:0] det_phase
+    clk,
+    rst_n,
+    host_rx_reset,
+    fft_acc_rd_en,
+    fft_acc_release,
+    acq_frame_done,
+    acq_frame_status,
+    acq_b0_time,
+    acq_acc_ready,
+    acq_acc_sat,
+    acq_busy,
+    acq_nco_add,
+    acq_dc_freeze,
+    acq_acc_bank_rd,
+    acq_acc_bank_wr,
+    acq_acc_pending,
+    acq_dly_running,
+    acq_dly_underrun,
+    acq_grid_drop,
+    acq_grid_repeat,
+    acq_det_hit,
+    acq_det_phase
 );
 
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_acq.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input logic clk;
+  input logic rst_n;
+  input logic host_rx_reset;
+  input logic fft_acc_rd_en;
+  input logic fft_acc_release;
+  input logic acq_frame_done;
+  input logic [RES_STATUS_W-1:0] acq_frame_status;
+  input logic [TIME_W-1:0] acq_b0_time;
+  input logic acq_acc_ready;
+  input logic acq_acc_sat;
+  input logic acq_busy;
+  input logic acq_nco_add;
+  input logic acq_dc_freeze;
+  input logic [BANKS-1:0] acq_acc_bank_rd;
+  input logic [BANKS-1:0] acq_acc_bank_wr;
+  input logic acq_acc_pending;
+  input logic acq_dly_running;
+  input logic acq_dly_underrun;
+  input logic acq_grid_drop;
+  input logic acq_grid_repeat;
+  input logic acq_det_hit;
+  input logic [ACQ_PHASE_W-1:0] acq_det_phase;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -38,34 +63,34 @@ module sfu_acq_checker #(
 
   // accumulator banks
   a_read_pair :
-  assert property ($countones(acc_bank_rd) == 0 || $countones(acc_bank_rd) == 2)
-  else $error("accumulator read touches %0d banks", $countones(acc_bank_rd));
+  assert property ($countones(acq_acc_bank_rd) == 0 || $countones(acq_acc_bank_rd) == 2)
+  else $error("accumulator read touches %0d banks", $countones(acq_acc_bank_rd));
 
   a_write_pair :
-  assert property ($countones(acc_bank_wr) == 0 || $countones(acc_bank_wr) == 2)
-  else $error("accumulator write touches %0d banks", $countones(acc_bank_wr));
+  assert property ($countones(acq_acc_bank_wr) == 0 || $countones(acq_acc_bank_wr) == 2)
+  else $error("accumulator write touches %0d banks", $countones(acq_acc_bank_wr));
 
   a_frozen_no_write :
-  assert property (acq_acc_ready |-> acc_bank_wr == 16'd0)
+  assert property (acq_acc_ready |-> acq_acc_bank_wr == 16'd0)
   else $error("accumulator written while the engine owns it");
 
   a_frozen_no_read :
-  assert property (acq_acc_ready |-> acc_bank_rd == 16'd0)
+  assert property (acq_acc_ready |-> acq_acc_bank_rd == 16'd0)
   else $error("accumulator read-modify-write while the engine owns it");
 
   a_ready_after_drain :
-  assert property ($rose(acq_acc_ready) |-> !acc_pending)
+  assert property ($rose(acq_acc_ready) |-> !acq_acc_pending)
   else $error("accumulator handed over with writes in flight");
 
   // The saturation flag moves only with accumulator work in flight, and
   // none is left when a drained frame ends, so the flag is final there.
   a_sat_with_work :
-  assert property (!acc_pending |=> $stable(acq_acc_sat))
+  assert property (!acq_acc_pending |=> $stable(acq_acc_sat))
   else $error("saturation flag changed with no accumulator work in flight");
 
   a_sat_final_at_done :
   assert property (acq_frame_done && acq_frame_status inside {ST_OK, ST_RX_SHORT_PREAMBLE}
-      |-> !acc_pending)
+      |-> !acq_acc_pending)
   else $error("frame_done with accumulator writes in flight");
 
   // ownership handshake
@@ -109,24 +134,26 @@ module sfu_acq_checker #(
 
   // delay queue
   a_queue_fill :
-  assert property (dly_running |-> !dly_underrun)
+  assert property (acq_dly_running |-> !acq_dly_underrun)
   else $error("delay queue below three samples");
 
   a_one_slip :
-  assert property (!(grid_drop && grid_repeat))
+  assert property (!(acq_grid_drop && acq_grid_repeat))
   else $error("drop and repeat in one cycle");
 
   // chip-phase tracking
-  localparam int PHASE_W = $clog2(FFT_N) - 2;
-  logic [PHASE_W-1:0] phase_last;
-  logic [PHASE_W-1:0] phase_step;
+  logic [ACQ_PHASE_W-1:0] acq_phase_last;
+  logic [ACQ_PHASE_W-1:0] acq_phase_step;
 
-  always_ff @(posedge clk) phase_last <= det_phase;
-  assign phase_step = det_phase - phase_last;
+  always_ff @(posedge clk) acq_phase_last <= acq_det_phase;
+  assign acq_phase_step = acq_det_phase - acq_phase_last;
 
   a_track_step :
-  assert property (!det_hit |-> phase_step inside {'0, PHASE_W'(1), '1})
-  else $error("tracked phase moved from %0d to %0d", $sampled(phase_last), $sampled(det_phase));
+  assert property (!acq_det_hit |-> acq_phase_step inside {'0, ACQ_PHASE_W'(1), '1})
+  else
+    $error(
+        "tracked phase moved from %0d to %0d", $sampled(acq_phase_last), $sampled(acq_det_phase)
+    );
 
 endmodule
 
@@ -147,13 +174,13 @@ bind sfu_acq sfu_acq_checker #(
     .acq_busy(acq_busy),
     .acq_nco_add(acq_nco_add),
     .acq_dc_freeze(acq_dc_freeze),
-    .acc_bank_rd(acc_bank_rd),
-    .acc_bank_wr(acc_bank_wr),
-    .acc_pending(acc_pending),
-    .dly_running(dly_running),
-    .dly_underrun(dly_underrun),
-    .grid_drop(grid_drop),
-    .grid_repeat(grid_repeat),
-    .det_hit(det_hit),
-    .det_phase(det_phase)
+    .acq_acc_bank_rd(acq_acc_bank_rd),
+    .acq_acc_bank_wr(acq_acc_bank_wr),
+    .acq_acc_pending(acq_acc_pending),
+    .acq_dly_running(acq_dly_running),
+    .acq_dly_underrun(acq_dly_underrun),
+    .acq_grid_drop(acq_grid_drop),
+    .acq_grid_repeat(acq_grid_repeat),
+    .acq_det_hit(acq_det_hit),
+    .acq_det_phase(acq_det_phase)
 );

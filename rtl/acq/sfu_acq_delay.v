@@ -10,22 +10,22 @@ module sfu_acq_delay #(
 ) (
     clk,
     rst_n,
-    dly_cycle,
-    dly_in_i0,
-    dly_in_q0,
-    dly_in_i1,
-    dly_in_q1,
-    dly_restart,
-    dly_guard,
-    dly_drop,
-    dly_repeat,
-    dly_cycles,
-    dly_running,
-    dly_underrun,
-    dly_out_i0,
-    dly_out_q0,
-    dly_out_i1,
-    dly_out_q1
+    acq_dly_cycle,
+    acq_dly_in_i0,
+    acq_dly_in_q0,
+    acq_dly_in_i1,
+    acq_dly_in_q1,
+    acq_dly_restart,
+    acq_dly_guard,
+    acq_dly_drop,
+    acq_dly_repeat,
+    acq_dly_cycles,
+    acq_dly_running,
+    acq_dly_underrun,
+    acq_dly_out_i0,
+    acq_dly_out_q0,
+    acq_dly_out_i1,
+    acq_dly_out_q1
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -36,137 +36,137 @@ module sfu_acq_delay #(
 
   input wire clk;
   input wire rst_n;
-  input wire [1:0] dly_cycle;
-  input wire [SAMPLE_W-1:0] dly_in_i0;
-  input wire [SAMPLE_W-1:0] dly_in_q0;
-  input wire [SAMPLE_W-1:0] dly_in_i1;
-  input wire [SAMPLE_W-1:0] dly_in_q1;
-  input wire dly_restart;
-  input wire [INDEX_W-1:0] dly_guard;
-  input wire dly_drop;
-  input wire dly_repeat;
-  output reg [ACQ_DLY_CW-1:0] dly_cycles;
-  output reg dly_running;
-  output wire dly_underrun;
-  output wire [SAMPLE_W-1:0] dly_out_i0;
-  output wire [SAMPLE_W-1:0] dly_out_q0;
-  output wire [SAMPLE_W-1:0] dly_out_i1;
-  output wire [SAMPLE_W-1:0] dly_out_q1;
+  input wire [ACQ_DLY_TURN_W-1:0] acq_dly_cycle;
+  input wire [SAMPLE_W-1:0] acq_dly_in_i0;
+  input wire [SAMPLE_W-1:0] acq_dly_in_q0;
+  input wire [SAMPLE_W-1:0] acq_dly_in_i1;
+  input wire [SAMPLE_W-1:0] acq_dly_in_q1;
+  input wire acq_dly_restart;
+  input wire [INDEX_W-1:0] acq_dly_guard;
+  input wire acq_dly_drop;
+  input wire acq_dly_repeat;
+  output reg [ACQ_DLY_CW-1:0] acq_dly_cycles;
+  output reg acq_dly_running;
+  output wire acq_dly_underrun;
+  output wire [SAMPLE_W-1:0] acq_dly_out_i0;
+  output wire [SAMPLE_W-1:0] acq_dly_out_q0;
+  output wire [SAMPLE_W-1:0] acq_dly_out_i1;
+  output wire [SAMPLE_W-1:0] acq_dly_out_q1;
 
   localparam SAMPLE_BITS = 2 * SAMPLE_W;
   localparam WORD_W = ACQ_WORD_SAMPLES * SAMPLE_BITS;
   localparam PAIR_BITS = 2 * SAMPLE_BITS;
 
   // write side
-  reg [3*PAIR_BITS-1:0] pack_line;
-  reg [ACQ_DLY_AW-1:0] write_addr;
-  wire write_turn = dly_cycle[1:0] == 2'b11;
-  wire [PAIR_BITS-1:0] in_pair = {dly_in_q1, dly_in_i1, dly_in_q0, dly_in_i0};
-  wire [WORD_W-1:0] write_word = {in_pair, pack_line};
+  reg [3*PAIR_BITS-1:0] acq_pack_line;
+  reg [ACQ_DLY_AW-1:0] acq_write_addr;
+  wire acq_write_turn = acq_dly_cycle[1:0] == 2'b11;
+  wire [PAIR_BITS-1:0] acq_in_pair = {acq_dly_in_q1, acq_dly_in_i1, acq_dly_in_q0, acq_dly_in_i0};
+  wire [WORD_W-1:0] acq_write_word = {acq_in_pair, acq_pack_line};
 
   always @(posedge clk) begin
-    pack_line <= {in_pair, pack_line[3*PAIR_BITS-1:PAIR_BITS]};
+    acq_pack_line <= {acq_in_pair, acq_pack_line[3*PAIR_BITS-1:PAIR_BITS]};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_addr <= {ACQ_DLY_AW{1'b0}};
-    end else if (write_turn) begin
-      write_addr <= write_addr + 1'b1;
+      acq_write_addr <= {ACQ_DLY_AW{1'b0}};
+    end else if (acq_write_turn) begin
+      acq_write_addr <= acq_write_addr + 1'b1;
     end
   end
 
   // delay in words from the guard
-  reg [ACQ_DLY_AW-1:0] delay_words;
-  reg prime_wait;
-  reg [1:0] prime_count;
+  reg [ACQ_DLY_AW-1:0] acq_delay_words;
+  reg acq_prime_wait;
+  reg [1:0] acq_prime_count;
   localparam integer DELAY_FIXED = FFT_N + ACQ_DEC_SAMPLES + ACQ_MARGIN_SAMPLES + 3;
   // verilator lint_off UNUSEDSIGNAL
-  wire [ACQ_DLY_CW-1:0] delay_needed = DELAY_FIXED[ACQ_DLY_CW-1:0] + {1'b0, dly_guard};
+  wire [ACQ_DLY_CW-1:0] acq_delay_needed = DELAY_FIXED[ACQ_DLY_CW-1:0] + {1'b0, acq_dly_guard};
   // verilator lint_on UNUSEDSIGNAL
-  wire prime_now = prime_wait && (dly_cycle[1:0] == 2'b00);
+  wire acq_prime_now = acq_prime_wait && (acq_dly_cycle[1:0] == 2'b00);
 
   // read side
-  reg [ACQ_DLY_AW-1:0] read_addr;
-  reg read_pending;
-  reg [ACQ_QUEUE_CW-1:0] queue_count;
-  reg [SAMPLE_BITS*ACQ_QUEUE_DEPTH-1:0] queue_data;
-  reg [SAMPLE_BITS*ACQ_QUEUE_DEPTH-1:0] queue_next;
-  reg [ACQ_QUEUE_CW-1:0] queue_kept;
-  reg [1:0] pop_count;
-  wire [ACQ_QUEUE_CW-1:0] pop_wide = {{(ACQ_QUEUE_CW - 2) {1'b0}}, pop_count};
-  wire [WORD_W-1:0] read_word;
-  wire [ACQ_QUEUE_CW-1:0] queue_promised = queue_count + (read_pending ? ACQ_WORD_SAMPLES : 0);
-  wire read_turn = !write_turn && (prime_now || ((dly_running || (prime_count != 2'd0)) && (queue_promised <= ACQ_QUEUE_REFILL)));
-  wire [ACQ_DLY_AW-1:0] read_addr_now = prime_now ? write_addr - delay_words : read_addr;
+  reg [ACQ_DLY_AW-1:0] acq_read_addr;
+  reg acq_read_pending;
+  reg [ACQ_QUEUE_CW-1:0] acq_queue_count;
+  reg [SAMPLE_BITS*ACQ_QUEUE_DEPTH-1:0] acq_queue_data;
+  reg [SAMPLE_BITS*ACQ_QUEUE_DEPTH-1:0] acq_queue_next;
+  reg [ACQ_QUEUE_CW-1:0] acq_queue_kept;
+  reg [1:0] acq_pop_count;
+  wire [ACQ_QUEUE_CW-1:0] acq_pop_wide = {{(ACQ_QUEUE_CW - 2) {1'b0}}, acq_pop_count};
+  wire [WORD_W-1:0] acq_read_word;
+  wire [ACQ_QUEUE_CW-1:0] acq_queue_promised = acq_queue_count + (acq_read_pending ? ACQ_WORD_SAMPLES : 0);
+  wire acq_read_turn = !acq_write_turn && (acq_prime_now || ((acq_dly_running || (acq_prime_count != 2'd0)) && (acq_queue_promised <= ACQ_QUEUE_REFILL)));
+  wire [ACQ_DLY_AW-1:0] acq_read_addr_now = acq_prime_now ? acq_write_addr - acq_delay_words : acq_read_addr;
   integer slot;
 
   always @(*) begin
-    if (!dly_running) begin
-      pop_count = 2'd0;
-    end else if (dly_drop) begin
-      pop_count = 2'd3;
-    end else if (dly_repeat) begin
-      pop_count = 2'd1;
+    if (!acq_dly_running) begin
+      acq_pop_count = 2'd0;
+    end else if (acq_dly_drop) begin
+      acq_pop_count = 2'd3;
+    end else if (acq_dly_repeat) begin
+      acq_pop_count = 2'd1;
     end else begin
-      pop_count = 2'd2;
+      acq_pop_count = 2'd2;
     end
   end
 
   // shift out the popped samples, append a fresh word behind the kept ones
   localparam QUEUE_BITS = SAMPLE_BITS * ACQ_QUEUE_DEPTH;
-  wire [QUEUE_BITS-1:0] queue_shifted = queue_data >> (pop_count * SAMPLE_BITS);
-  wire [QUEUE_BITS-1:0] word_placed = {{(QUEUE_BITS - WORD_W) {1'b0}}, read_word} << (queue_kept * SAMPLE_BITS);
+  wire [QUEUE_BITS-1:0] acq_queue_shifted = acq_queue_data >> (acq_pop_count * SAMPLE_BITS);
+  wire [QUEUE_BITS-1:0] acq_word_placed = {{(QUEUE_BITS - WORD_W) {1'b0}}, acq_read_word} << (acq_queue_kept * SAMPLE_BITS);
 
   always @(*) begin
-    queue_kept = queue_count - pop_wide;
+    acq_queue_kept = acq_queue_count - acq_pop_wide;
     for (slot = 0; slot < ACQ_QUEUE_DEPTH; slot = slot + 1) begin
-      if (slot < {27'd0, queue_kept}) begin
-        queue_next[slot*SAMPLE_BITS+:SAMPLE_BITS] = queue_shifted[slot*SAMPLE_BITS+:SAMPLE_BITS];
-      end else if (read_pending) begin
-        queue_next[slot*SAMPLE_BITS+:SAMPLE_BITS] = word_placed[slot*SAMPLE_BITS+:SAMPLE_BITS];
+      if (slot < {27'd0, acq_queue_kept}) begin
+        acq_queue_next[slot*SAMPLE_BITS+:SAMPLE_BITS] = acq_queue_shifted[slot*SAMPLE_BITS+:SAMPLE_BITS];
+      end else if (acq_read_pending) begin
+        acq_queue_next[slot*SAMPLE_BITS+:SAMPLE_BITS] = acq_word_placed[slot*SAMPLE_BITS+:SAMPLE_BITS];
       end else begin
-        queue_next[slot*SAMPLE_BITS+:SAMPLE_BITS] = queue_data[slot*SAMPLE_BITS+:SAMPLE_BITS];
+        acq_queue_next[slot*SAMPLE_BITS+:SAMPLE_BITS] = acq_queue_data[slot*SAMPLE_BITS+:SAMPLE_BITS];
       end
     end
   end
 
   always @(posedge clk) begin
-    queue_data <= queue_next;
+    acq_queue_data <= acq_queue_next;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      delay_words <= {ACQ_DLY_AW{1'b0}};
-      dly_cycles <= {ACQ_DLY_CW{1'b0}};
-      prime_wait <= 1'b0;
-      prime_count <= 2'd0;
-      read_addr <= {ACQ_DLY_AW{1'b0}};
-      read_pending <= 1'b0;
-      queue_count <= {ACQ_QUEUE_CW{1'b0}};
-      dly_running <= 1'b0;
+      acq_delay_words <= {ACQ_DLY_AW{1'b0}};
+      acq_dly_cycles <= {ACQ_DLY_CW{1'b0}};
+      acq_prime_wait <= 1'b0;
+      acq_prime_count <= 2'd0;
+      acq_read_addr <= {ACQ_DLY_AW{1'b0}};
+      acq_read_pending <= 1'b0;
+      acq_queue_count <= {ACQ_QUEUE_CW{1'b0}};
+      acq_dly_running <= 1'b0;
     end else begin
-      read_pending <= read_turn;
-      if (read_turn) begin
-        read_addr <= read_addr_now + 1'b1;
+      acq_read_pending <= acq_read_turn;
+      if (acq_read_turn) begin
+        acq_read_addr <= acq_read_addr_now + 1'b1;
       end
-      if (dly_restart) begin
-        delay_words  <= delay_needed[ACQ_DLY_CW-1:3];
-        dly_cycles   <= {1'b0, delay_needed[ACQ_DLY_CW-1:3], 2'b10};
-        prime_wait   <= 1'b1;
-        prime_count  <= 2'd0;
-        dly_running  <= 1'b0;
-        queue_count  <= {ACQ_QUEUE_CW{1'b0}};
-        read_pending <= 1'b0;
-      end else if (prime_now) begin
-        prime_wait  <= 1'b0;
-        prime_count <= 2'd1;
-        queue_count <= {ACQ_QUEUE_CW{1'b0}};
+      if (acq_dly_restart) begin
+        acq_delay_words  <= acq_delay_needed[ACQ_DLY_CW-1:3];
+        acq_dly_cycles   <= {1'b0, acq_delay_needed[ACQ_DLY_CW-1:3], 2'b10};
+        acq_prime_wait   <= 1'b1;
+        acq_prime_count  <= 2'd0;
+        acq_dly_running  <= 1'b0;
+        acq_queue_count  <= {ACQ_QUEUE_CW{1'b0}};
+        acq_read_pending <= 1'b0;
+      end else if (acq_prime_now) begin
+        acq_prime_wait  <= 1'b0;
+        acq_prime_count <= 2'd1;
+        acq_queue_count <= {ACQ_QUEUE_CW{1'b0}};
       end else begin
-        queue_count <= queue_kept + (read_pending ? ACQ_WORD_SAMPLES : 0);
-        if (prime_count != 2'd0) begin
-          prime_count <= prime_count - 2'd1;
-          dly_running <= prime_count == 2'd1;
+        acq_queue_count <= acq_queue_kept + (acq_read_pending ? ACQ_WORD_SAMPLES : 0);
+        if (acq_prime_count != 2'd0) begin
+          acq_prime_count <= acq_prime_count - 2'd1;
+          acq_dly_running <= acq_prime_count == 2'd1;
         end
       end
     end
@@ -179,17 +179,17 @@ module sfu_acq_delay #(
       .WIDTH(WORD_W)
   ) u_ram (
       .clk(clk),
-      .en(write_turn || read_turn),
-      .we(write_turn),
-      .addr(write_turn ? write_addr : read_addr_now),
-      .wdata(write_word),
-      .rdata(read_word)
+      .en(acq_write_turn || acq_read_turn),
+      .we(acq_write_turn),
+      .addr(acq_write_turn ? acq_write_addr : acq_read_addr_now),
+      .wdata(acq_write_word),
+      .rdata(acq_read_word)
   );
 
-  assign dly_underrun = dly_running && (queue_count < {{(ACQ_QUEUE_CW - 2) {1'b0}}, 2'd3});
-  assign dly_out_i0   = queue_data[0+:SAMPLE_W];
-  assign dly_out_q0   = queue_data[SAMPLE_W+:SAMPLE_W];
-  assign dly_out_i1   = queue_data[SAMPLE_BITS+:SAMPLE_W];
-  assign dly_out_q1   = queue_data[SAMPLE_BITS+SAMPLE_W+:SAMPLE_W];
+  assign acq_dly_underrun = acq_dly_running && (acq_queue_count < {{(ACQ_QUEUE_CW - 2) {1'b0}}, 2'd3});
+  assign acq_dly_out_i0 = acq_queue_data[0+:SAMPLE_W];
+  assign acq_dly_out_q0 = acq_queue_data[SAMPLE_W+:SAMPLE_W];
+  assign acq_dly_out_i1 = acq_queue_data[SAMPLE_BITS+:SAMPLE_W];
+  assign acq_dly_out_q1 = acq_queue_data[SAMPLE_BITS+SAMPLE_W+:SAMPLE_W];
 
 endmodule

@@ -13,23 +13,23 @@ module sfu_acq_detect #(
 ) (
     clk,
     rst_n,
-    det_restart,
-    det_allow,
+    acq_det_restart,
+    acq_det_allow,
     cfg_det_factor,
     cfg_det_symbols,
-    corr_valid,
-    corr_phase,
-    corr_i,
-    corr_q,
-    corr_mag,
-    det_hit,
-    det_phase,
-    trk_valid,
-    trk_i,
-    trk_q,
-    trk_held_i,
-    trk_held_q,
-    trk_lost
+    acq_corr_valid,
+    acq_corr_phase,
+    acq_corr_i,
+    acq_corr_q,
+    acq_corr_mag,
+    acq_det_hit,
+    acq_det_phase,
+    acq_trk_valid,
+    acq_trk_i,
+    acq_trk_q,
+    acq_trk_held_i,
+    acq_trk_held_q,
+    acq_trk_lost
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -40,51 +40,51 @@ module sfu_acq_detect #(
 
   input wire clk;
   input wire rst_n;
-  input wire det_restart;
-  input wire det_allow;
+  input wire acq_det_restart;
+  input wire acq_det_allow;
   input wire [FACTOR_W-1:0] cfg_det_factor;
-  input wire [3:0] cfg_det_symbols;
-  input wire corr_valid;
-  input wire [ACQ_PHASE_W-1:0] corr_phase;
-  input wire [ACQ_CORR_W-1:0] corr_i;
-  input wire [ACQ_CORR_W-1:0] corr_q;
-  input wire [ACQ_MAG_W-1:0] corr_mag;
-  output reg det_hit;
-  output reg [ACQ_PHASE_W-1:0] det_phase;
-  output reg trk_valid;
-  output reg signed [ACQ_CORR_W-1:0] trk_i;
-  output reg signed [ACQ_CORR_W-1:0] trk_q;
-  output reg signed [ACQ_CORR_W-1:0] trk_held_i;
-  output reg signed [ACQ_CORR_W-1:0] trk_held_q;
-  output reg trk_lost;
+  input wire [ACQ_SYM_CFG_W-1:0] cfg_det_symbols;
+  input wire acq_corr_valid;
+  input wire [ACQ_PHASE_W-1:0] acq_corr_phase;
+  input wire [ACQ_CORR_W-1:0] acq_corr_i;
+  input wire [ACQ_CORR_W-1:0] acq_corr_q;
+  input wire [ACQ_MAG_W-1:0] acq_corr_mag;
+  output reg acq_det_hit;
+  output reg [ACQ_PHASE_W-1:0] acq_det_phase;
+  output reg acq_trk_valid;
+  output reg signed [ACQ_CORR_W-1:0] acq_trk_i;
+  output reg signed [ACQ_CORR_W-1:0] acq_trk_q;
+  output reg signed [ACQ_CORR_W-1:0] acq_trk_held_i;
+  output reg signed [ACQ_CORR_W-1:0] acq_trk_held_q;
+  output reg acq_trk_lost;
 
   localparam [ACQ_PHASE_W-1:0] LAST_PHASE = {ACQ_PHASE_W{1'b1}};
 
   // window floor and peak
-  reg [ACQ_FLOOR_SUM_W-1:0] floor_sum;
-  reg [ACQ_MAG_W-1:0] peak_mag;
-  reg [ACQ_PHASE_W-1:0] peak_phase;
-  reg window_end_s1;
-  reg [1:0] windows_seen;
-  reg [ACQ_THR_W-1:0] threshold;
-  reg [3:0] thr_pipe;
+  reg [ACQ_FLOOR_SUM_W-1:0] acq_floor_sum;
+  reg [ACQ_MAG_W-1:0] acq_peak_mag;
+  reg [ACQ_PHASE_W-1:0] acq_peak_phase;
+  reg acq_window_end_s1;
+  reg [1:0] acq_windows_seen;
+  reg [ACQ_THR_W-1:0] acq_threshold;
+  reg [3:0] acq_thr_pipe;
 
-  wire first_of_window = corr_phase == {ACQ_PHASE_W{1'b0}};
+  wire acq_first_of_window = acq_corr_phase == {ACQ_PHASE_W{1'b0}};
 
   always @(posedge clk) begin
-    if (corr_valid) begin
-      floor_sum <= (first_of_window ? {ACQ_FLOOR_SUM_W{1'b0}} : floor_sum) + {{ACQ_PHASE_W{1'b0}}, corr_mag};
-      if (first_of_window || (corr_mag > peak_mag)) begin
-        peak_mag   <= corr_mag;
-        peak_phase <= corr_phase;
+    if (acq_corr_valid) begin
+      acq_floor_sum <= (acq_first_of_window ? {ACQ_FLOOR_SUM_W{1'b0}} : acq_floor_sum) + {{ACQ_PHASE_W{1'b0}}, acq_corr_mag};
+      if (acq_first_of_window || (acq_corr_mag > acq_peak_mag)) begin
+        acq_peak_mag   <= acq_corr_mag;
+        acq_peak_phase <= acq_corr_phase;
       end
     end
   end
 
   // threshold = factor (Q4.4) times floor
-  wire [ACQ_MAG_W-1:0] floor_mean = floor_sum[ACQ_FLOOR_SUM_W-1:ACQ_PHASE_W];
+  wire [ACQ_MAG_W-1:0] acq_floor_mean = acq_floor_sum[ACQ_FLOOR_SUM_W-1:ACQ_PHASE_W];
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [ACQ_MAG_W+FACTOR_W+1:0] thr_product;
+  wire signed [ACQ_MAG_W+FACTOR_W+1:0] acq_thr_product;
   // verilator lint_on UNUSEDSIGNAL
 
   sfu_acq_mul #(
@@ -92,160 +92,160 @@ module sfu_acq_detect #(
       .B_W(FACTOR_W + 1)
   ) u_thr_mul (
       .clk(clk),
-      .mul_a({1'b0, floor_mean}),
-      .mul_b({1'b0, cfg_det_factor}),
-      .mul_product(thr_product)
+      .acq_mul_a({1'b0, acq_floor_mean}),
+      .acq_mul_b({1'b0, cfg_det_factor}),
+      .acq_mul_product(acq_thr_product)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_end_s1 <= 1'b0;
-      thr_pipe <= 4'b0000;
-      threshold <= {ACQ_THR_W{1'b1}};
-      windows_seen <= 2'd0;
+      acq_window_end_s1 <= 1'b0;
+      acq_thr_pipe <= 4'b0000;
+      acq_threshold <= {ACQ_THR_W{1'b1}};
+      acq_windows_seen <= 2'd0;
     end else begin
-      window_end_s1 <= corr_valid && (corr_phase == LAST_PHASE);
-      thr_pipe <= {thr_pipe[2:0], window_end_s1};
-      if (thr_pipe[3]) begin
-        threshold <= thr_product[ACQ_FACTOR_FRAC+:ACQ_THR_W];
+      acq_window_end_s1 <= acq_corr_valid && (acq_corr_phase == LAST_PHASE);
+      acq_thr_pipe <= {acq_thr_pipe[2:0], acq_window_end_s1};
+      if (acq_thr_pipe[3]) begin
+        acq_threshold <= acq_thr_product[ACQ_FACTOR_FRAC+:ACQ_THR_W];
       end
-      if (det_restart) begin
-        windows_seen <= 2'd0;
-      end else if (window_end_s1 && (windows_seen != 2'd3)) begin
-        windows_seen <= windows_seen + 2'd1;
+      if (acq_det_restart) begin
+        acq_windows_seen <= 2'd0;
+      end else if (acq_window_end_s1 && (acq_windows_seen != 2'd3)) begin
+        acq_windows_seen <= acq_windows_seen + 2'd1;
       end
     end
   end
 
   // candidate phase over consecutive windows
-  reg tracking;
-  reg [3:0] cand_count;
-  reg [ACQ_PHASE_W-1:0] cand_phase;
-  wire [3:0] det_needed = (cfg_det_symbols == 4'd0) ? ACQ_DET_DEFAULT : cfg_det_symbols;
-  wire [ACQ_PHASE_W-1:0] cand_diff = peak_phase - cand_phase;
-  wire cand_near = (cand_diff == {ACQ_PHASE_W{1'b0}}) || (cand_diff == {{(ACQ_PHASE_W-1){1'b0}}, 1'b1}) || (cand_diff == {ACQ_PHASE_W{1'b1}});
-  wire window_check = window_end_s1 && !tracking && det_allow && (windows_seen >= 2'd2);
-  wire peak_above = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, peak_mag} > threshold;
-  wire [3:0] cand_next = ((cand_count != 4'd0) && cand_near) ? cand_count + 4'd1 : 4'd1;
+  reg acq_tracking;
+  reg [3:0] acq_cand_count;
+  reg [ACQ_PHASE_W-1:0] acq_cand_phase;
+  wire [3:0] acq_det_needed = (cfg_det_symbols == 4'd0) ? ACQ_DET_DEFAULT : cfg_det_symbols;
+  wire [ACQ_PHASE_W-1:0] acq_cand_diff = acq_peak_phase - acq_cand_phase;
+  wire acq_cand_near = (acq_cand_diff == {ACQ_PHASE_W{1'b0}}) || (acq_cand_diff == {{(ACQ_PHASE_W-1){1'b0}}, 1'b1}) || (acq_cand_diff == {ACQ_PHASE_W{1'b1}});
+  wire acq_window_check = acq_window_end_s1 && !acq_tracking && acq_det_allow && (acq_windows_seen >= 2'd2);
+  wire acq_peak_above = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, acq_peak_mag} > acq_threshold;
+  wire [3:0] acq_cand_next = ((acq_cand_count != 4'd0) && acq_cand_near) ? acq_cand_count + 4'd1 : 4'd1;
 
   // three tracked neighbours
-  reg [ACQ_MAG_W-1:0] early_mag;
-  reg signed [ACQ_CORR_W-1:0] early_i;
-  reg signed [ACQ_CORR_W-1:0] early_q;
-  reg early_seen;
-  reg [ACQ_MAG_W-1:0] centre_mag;
-  reg signed [ACQ_CORR_W-1:0] centre_i;
-  reg signed [ACQ_CORR_W-1:0] centre_q;
-  reg centre_seen;
-  reg [1:0] low_count;
+  reg [ACQ_MAG_W-1:0] acq_early_mag;
+  reg signed [ACQ_CORR_W-1:0] acq_early_i;
+  reg signed [ACQ_CORR_W-1:0] acq_early_q;
+  reg acq_early_seen;
+  reg [ACQ_MAG_W-1:0] acq_centre_mag;
+  reg signed [ACQ_CORR_W-1:0] acq_centre_i;
+  reg signed [ACQ_CORR_W-1:0] acq_centre_q;
+  reg acq_centre_seen;
+  reg [1:0] acq_low_count;
 
-  wire [ACQ_PHASE_W-1:0] early_phase = det_phase - 1'b1;
-  wire [ACQ_PHASE_W-1:0] late_phase = det_phase + 1'b1;
-  wire at_early = tracking && corr_valid && (corr_phase == early_phase);
-  wire at_centre = tracking && corr_valid && (corr_phase == det_phase);
-  wire at_late = tracking && corr_valid && (corr_phase == late_phase);
-  wire pick_centre = (centre_mag >= early_mag) && (centre_mag >= corr_mag);
-  wire pick_early = !pick_centre && (early_mag > corr_mag);
-  reg [ACQ_MAG_W-1:0] pick_mag;
+  wire [ACQ_PHASE_W-1:0] acq_early_phase = acq_det_phase - 1'b1;
+  wire [ACQ_PHASE_W-1:0] acq_late_phase = acq_det_phase + 1'b1;
+  wire acq_at_early = acq_tracking && acq_corr_valid && (acq_corr_phase == acq_early_phase);
+  wire acq_at_centre = acq_tracking && acq_corr_valid && (acq_corr_phase == acq_det_phase);
+  wire acq_at_late = acq_tracking && acq_corr_valid && (acq_corr_phase == acq_late_phase);
+  wire acq_pick_centre = (acq_centre_mag >= acq_early_mag) && (acq_centre_mag >= acq_corr_mag);
+  wire acq_pick_early = !acq_pick_centre && (acq_early_mag > acq_corr_mag);
+  reg [ACQ_MAG_W-1:0] acq_pick_mag;
 
   always @(*) begin
-    if (pick_centre) begin
-      pick_mag = centre_mag;
-    end else if (pick_early) begin
-      pick_mag = early_mag;
+    if (acq_pick_centre) begin
+      acq_pick_mag = acq_centre_mag;
+    end else if (acq_pick_early) begin
+      acq_pick_mag = acq_early_mag;
     end else begin
-      pick_mag = corr_mag;
+      acq_pick_mag = acq_corr_mag;
     end
   end
 
-  wire pick_low = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, pick_mag} <= threshold;
+  wire acq_pick_low = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, acq_pick_mag} <= acq_threshold;
 
   always @(posedge clk) begin
-    if (at_early) begin
-      early_mag <= corr_mag;
-      early_i   <= corr_i;
-      early_q   <= corr_q;
+    if (acq_at_early) begin
+      acq_early_mag <= acq_corr_mag;
+      acq_early_i   <= acq_corr_i;
+      acq_early_q   <= acq_corr_q;
     end
-    if (at_centre) begin
-      centre_mag <= corr_mag;
-      centre_i   <= corr_i;
-      centre_q   <= corr_q;
+    if (acq_at_centre) begin
+      acq_centre_mag <= acq_corr_mag;
+      acq_centre_i   <= acq_corr_i;
+      acq_centre_q   <= acq_corr_q;
     end
-    if (at_late && early_seen && centre_seen) begin
-      trk_held_i <= centre_i;
-      trk_held_q <= centre_q;
-      if (pick_centre) begin
-        trk_i <= centre_i;
-        trk_q <= centre_q;
-      end else if (pick_early) begin
-        trk_i <= early_i;
-        trk_q <= early_q;
+    if (acq_at_late && acq_early_seen && acq_centre_seen) begin
+      acq_trk_held_i <= acq_centre_i;
+      acq_trk_held_q <= acq_centre_q;
+      if (acq_pick_centre) begin
+        acq_trk_i <= acq_centre_i;
+        acq_trk_q <= acq_centre_q;
+      end else if (acq_pick_early) begin
+        acq_trk_i <= acq_early_i;
+        acq_trk_q <= acq_early_q;
       end else begin
-        trk_i <= corr_i;
-        trk_q <= corr_q;
+        acq_trk_i <= acq_corr_i;
+        acq_trk_q <= acq_corr_q;
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tracking <= 1'b0;
-      cand_count <= 4'd0;
-      cand_phase <= {ACQ_PHASE_W{1'b0}};
-      det_hit <= 1'b0;
-      det_phase <= {ACQ_PHASE_W{1'b0}};
-      early_seen <= 1'b0;
-      centre_seen <= 1'b0;
-      trk_valid <= 1'b0;
-      trk_lost <= 1'b0;
-      low_count <= 2'd0;
+      acq_tracking <= 1'b0;
+      acq_cand_count <= 4'd0;
+      acq_cand_phase <= {ACQ_PHASE_W{1'b0}};
+      acq_det_hit <= 1'b0;
+      acq_det_phase <= {ACQ_PHASE_W{1'b0}};
+      acq_early_seen <= 1'b0;
+      acq_centre_seen <= 1'b0;
+      acq_trk_valid <= 1'b0;
+      acq_trk_lost <= 1'b0;
+      acq_low_count <= 2'd0;
     end else begin
-      det_hit   <= 1'b0;
-      trk_valid <= 1'b0;
-      trk_lost  <= 1'b0;
-      if (det_restart) begin
-        tracking <= 1'b0;
-        cand_count <= 4'd0;
-        early_seen <= 1'b0;
-        centre_seen <= 1'b0;
-        low_count <= 2'd0;
-      end else if (window_check) begin
-        if (peak_above) begin
-          cand_count <= cand_next;
-          cand_phase <= peak_phase;
-          if (cand_next >= det_needed) begin
-            det_hit <= 1'b1;
-            det_phase <= peak_phase;
-            tracking <= 1'b1;
-            early_seen <= 1'b0;
-            centre_seen <= 1'b0;
-            low_count <= 2'd0;
+      acq_det_hit   <= 1'b0;
+      acq_trk_valid <= 1'b0;
+      acq_trk_lost  <= 1'b0;
+      if (acq_det_restart) begin
+        acq_tracking <= 1'b0;
+        acq_cand_count <= 4'd0;
+        acq_early_seen <= 1'b0;
+        acq_centre_seen <= 1'b0;
+        acq_low_count <= 2'd0;
+      end else if (acq_window_check) begin
+        if (acq_peak_above) begin
+          acq_cand_count <= acq_cand_next;
+          acq_cand_phase <= acq_peak_phase;
+          if (acq_cand_next >= acq_det_needed) begin
+            acq_det_hit <= 1'b1;
+            acq_det_phase <= acq_peak_phase;
+            acq_tracking <= 1'b1;
+            acq_early_seen <= 1'b0;
+            acq_centre_seen <= 1'b0;
+            acq_low_count <= 2'd0;
           end
         end else begin
-          cand_count <= 4'd0;
+          acq_cand_count <= 4'd0;
         end
-      end else if (!det_allow && !tracking) begin
-        cand_count <= 4'd0;
-      end else if (tracking) begin
-        if (at_early) begin
-          early_seen <= 1'b1;
+      end else if (!acq_det_allow && !acq_tracking) begin
+        acq_cand_count <= 4'd0;
+      end else if (acq_tracking) begin
+        if (acq_at_early) begin
+          acq_early_seen <= 1'b1;
         end
-        if (at_centre) begin
-          centre_seen <= 1'b1;
+        if (acq_at_centre) begin
+          acq_centre_seen <= 1'b1;
         end
-        if (at_late) begin
-          early_seen  <= 1'b0;
-          centre_seen <= 1'b0;
-          if (early_seen && centre_seen) begin
-            trk_valid <= 1'b1;
-            if (!pick_centre) begin
-              det_phase <= pick_early ? early_phase : late_phase;
+        if (acq_at_late) begin
+          acq_early_seen  <= 1'b0;
+          acq_centre_seen <= 1'b0;
+          if (acq_early_seen && acq_centre_seen) begin
+            acq_trk_valid <= 1'b1;
+            if (!acq_pick_centre) begin
+              acq_det_phase <= acq_pick_early ? acq_early_phase : acq_late_phase;
             end
-            if (pick_low) begin
-              low_count <= (low_count == 2'd2) ? 2'd2 : low_count + 2'd1;
-              trk_lost  <= (low_count == 2'd1);
+            if (acq_pick_low) begin
+              acq_low_count <= (acq_low_count == 2'd2) ? 2'd2 : acq_low_count + 2'd1;
+              acq_trk_lost  <= (acq_low_count == 2'd1);
             end else begin
-              low_count <= 2'd0;
+              acq_low_count <= 2'd0;
             end
           end
         end

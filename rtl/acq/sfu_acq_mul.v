@@ -1,6 +1,6 @@
 // Signed multiplier over four stages. The rows of the product are summed
 // in carry-save form, a third of them in each of the first three stages, and
-// stage 4 adds sum and carry. The row of the sign bit of mul_b is
+// stage 4 adds sum and carry. The row of the sign bit of acq_mul_b is
 // subtracted, its +1 entering as the carry in.
 
 module sfu_acq_mul #(
@@ -8,9 +8,9 @@ module sfu_acq_mul #(
     parameter B_W = 16
 ) (
     input wire clk,
-    input wire signed [A_W-1:0] mul_a,
-    input wire signed [B_W-1:0] mul_b,
-    output wire signed [A_W+B_W-1:0] mul_product
+    input wire signed [A_W-1:0] acq_mul_a,
+    input wire signed [B_W-1:0] acq_mul_b,
+    output wire signed [A_W+B_W-1:0] acq_mul_product
 );
 
   localparam PRODUCT_W = A_W + B_W;
@@ -59,54 +59,59 @@ module sfu_acq_mul #(
   endfunction
 
   // stage 1
-  reg [PRODUCT_W-1:0] sum_s1;
-  reg [PRODUCT_W-1:0] carry_s1;
-  reg [A_W-1:0] a_s1;
-  reg [B_W-1:0] b_s1;
+  reg [PRODUCT_W-1:0] acq_sum_s1;
+  reg [PRODUCT_W-1:0] acq_carry_s1;
+  reg [A_W-1:0] acq_a_s1;
+  reg [B_W-1:0] acq_b_s1;
 
   always @(posedge clk) begin
-    {carry_s1, sum_s1} <= add_rows({PRODUCT_W{1'b0}}, {PRODUCT_W{1'b0}}, mul_a, mul_b, 0, FIRST_ROWS);
-    a_s1 <= mul_a;
-    b_s1 <= mul_b;
+    {acq_carry_s1, acq_sum_s1} <= add_rows(
+        {PRODUCT_W{1'b0}}, {PRODUCT_W{1'b0}}, acq_mul_a, acq_mul_b, 0, FIRST_ROWS
+    );
+    acq_a_s1 <= acq_mul_a;
+    acq_b_s1 <= acq_mul_b;
   end
 
   // stage 2
-  reg [PRODUCT_W-1:0] sum_s2;
-  reg [PRODUCT_W-1:0] carry_s2;
-  reg [A_W-1:0] a_s2;
-  reg [B_W-1:0] b_s2;
+  reg [PRODUCT_W-1:0] acq_sum_s2;
+  reg [PRODUCT_W-1:0] acq_carry_s2;
+  reg [A_W-1:0] acq_a_s2;
+  reg [B_W-1:0] acq_b_s2;
 
   always @(posedge clk) begin
-    {carry_s2, sum_s2} <= add_rows(sum_s1, carry_s1, a_s1, b_s1, FIRST_ROWS, SECOND_ROWS);
-    a_s2 <= a_s1;
-    b_s2 <= b_s1;
+    {acq_carry_s2, acq_sum_s2} <= add_rows(
+        acq_sum_s1, acq_carry_s1, acq_a_s1, acq_b_s1, FIRST_ROWS, SECOND_ROWS
+    );
+    acq_a_s2 <= acq_a_s1;
+    acq_b_s2 <= acq_b_s1;
   end
 
   // stage 3
-  reg [PRODUCT_W-1:0] sum_s3;
-  reg [PRODUCT_W-1:0] carry_s3;
+  reg [PRODUCT_W-1:0] acq_sum_s3;
+  reg [PRODUCT_W-1:0] acq_carry_s3;
 
   always @(posedge clk) begin
-    {carry_s3, sum_s3} <= add_rows(sum_s2, carry_s2, a_s2, b_s2, SECOND_ROWS, B_W);
+    {acq_carry_s3, acq_sum_s3} <=
+        add_rows(acq_sum_s2, acq_carry_s2, acq_a_s2, acq_b_s2, SECOND_ROWS, B_W);
   end
 
   // stage 4
-  wire [PRODUCT_W-1:0] product;
-  reg [PRODUCT_W-1:0] product_s4;
+  wire [PRODUCT_W-1:0] acq_product;
+  reg  [PRODUCT_W-1:0] acq_product_s4;
 
   sfu_acq_add #(
       .WIDTH(PRODUCT_W)
   ) u_add (
-      .add_a(sum_s3),
-      .add_b(carry_s3),
-      .add_carry(1'b1),
-      .add_sum(product)
+      .acq_add_a(acq_sum_s3),
+      .acq_add_b(acq_carry_s3),
+      .acq_add_carry(1'b1),
+      .acq_add_sum(acq_product)
   );
 
   always @(posedge clk) begin
-    product_s4 <= product;
+    acq_product_s4 <= acq_product;
   end
 
-  assign mul_product = product_s4;
+  assign acq_mul_product = acq_product_s4;
 
 endmodule

@@ -19,6 +19,7 @@ localparam ACQ_CORR_W = ACQ_HALF_W + 1;
 localparam ACQ_MAG_W = ACQ_CORR_W + 1;
 
 // detection
+localparam ACQ_SYM_CFG_W = 4;
 localparam ACQ_FLOOR_SUM_W = ACQ_MAG_W + ACQ_PHASE_W;
 localparam ACQ_FACTOR_FRAC = 4;
 localparam ACQ_THR_W = ACQ_MAG_W + 4;
@@ -47,6 +48,7 @@ localparam ACQ_WORD_SAMPLES = 8;
 localparam ACQ_DLY_DEPTH = FFT_N / 4;
 localparam ACQ_DLY_AW = LOG2N - 2;
 localparam ACQ_DLY_CW = LOG2N + 1;
+localparam ACQ_DLY_TURN_W = 2;
 localparam ACQ_QUEUE_DEPTH = 20;
 localparam ACQ_QUEUE_CW = 5;
 localparam ACQ_QUEUE_REFILL = 10;

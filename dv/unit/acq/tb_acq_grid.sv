@@ -17,22 +17,22 @@ module tb_acq_grid;
   logic rst_n = 1'b0;
   always #1 clk = ~clk;
 
-  logic grid_restart = 1'b0;
-  logic grid_b0 = 1'b0;
-  logic grid_stop = 1'b0;
-  logic [ACQ_DLY_CW-1:0] grid_delay = DELAY;
-  logic [ACQ_STEP_W-1:0] grid_step = '0;
-  logic [SYM_COUNT_W-1:0] grid_acc_target = '0;
+  logic acq_grid_restart = 1'b0;
+  logic acq_grid_b0 = 1'b0;
+  logic acq_grid_stop = 1'b0;
+  logic [ACQ_DLY_CW-1:0] acq_grid_delay = DELAY;
+  logic [ACQ_STEP_W-1:0] acq_grid_step = '0;
+  logic [SYM_COUNT_W-1:0] acq_grid_acc_target = '0;
   logic [DRIFT_RATIO_W-1:0] cfg_drift_ratio = '0;
-  wire grid_drop;
-  wire grid_repeat;
-  wire grid_acc_en;
-  wire grid_acc_first;
-  wire [ACQ_CYC_W-1:0] grid_acc_pos;
-  wire grid_end;
-  wire [SYM_COUNT_W-1:0] grid_jm;
-  wire [SYM_COUNT_W-1:0] grid_kused;
-  wire signed [SLIP_SUM_W-1:0] grid_slip_sum;
+  wire acq_grid_drop;
+  wire acq_grid_repeat;
+  wire acq_grid_acc_en;
+  wire acq_grid_acc_first;
+  wire [ACQ_CYC_W-1:0] acq_grid_acc_pos;
+  wire acq_grid_end;
+  wire [SYM_COUNT_W-1:0] acq_grid_jm;
+  wire [SYM_COUNT_W-1:0] acq_grid_kused;
+  wire signed [SLIP_SUM_W-1:0] acq_grid_slip_sum;
 
   sfu_acq_grid #(
       .FFT_N(FFT_N),
@@ -40,22 +40,22 @@ module tb_acq_grid;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
-      .grid_restart(grid_restart),
-      .grid_b0(grid_b0),
-      .grid_stop(grid_stop),
-      .grid_delay(grid_delay),
-      .grid_step(grid_step),
-      .grid_acc_target(grid_acc_target),
+      .acq_grid_restart(acq_grid_restart),
+      .acq_grid_b0(acq_grid_b0),
+      .acq_grid_stop(acq_grid_stop),
+      .acq_grid_delay(acq_grid_delay),
+      .acq_grid_step(acq_grid_step),
+      .acq_grid_acc_target(acq_grid_acc_target),
       .cfg_drift_ratio(cfg_drift_ratio),
-      .grid_drop(grid_drop),
-      .grid_repeat(grid_repeat),
-      .grid_acc_en(grid_acc_en),
-      .grid_acc_first(grid_acc_first),
-      .grid_acc_pos(grid_acc_pos),
-      .grid_end(grid_end),
-      .grid_jm(grid_jm),
-      .grid_kused(grid_kused),
-      .grid_slip_sum(grid_slip_sum)
+      .acq_grid_drop(acq_grid_drop),
+      .acq_grid_repeat(acq_grid_repeat),
+      .acq_grid_acc_en(acq_grid_acc_en),
+      .acq_grid_acc_first(acq_grid_acc_first),
+      .acq_grid_acc_pos(acq_grid_acc_pos),
+      .acq_grid_end(acq_grid_end),
+      .acq_grid_jm(acq_grid_jm),
+      .acq_grid_kused(acq_grid_kused),
+      .acq_grid_slip_sum(acq_grid_slip_sum)
   );
 
   int errors = 0;
@@ -65,8 +65,8 @@ module tb_acq_grid;
 
   always @(posedge clk) begin
     cycle++;
-    if (grid_drop) drops++;
-    if (grid_repeat) repeats++;
+    if (acq_grid_drop) drops++;
+    if (acq_grid_repeat) repeats++;
   end
 
   // cycle watchdog
@@ -103,53 +103,53 @@ module tb_acq_grid;
     int sum;
     int want_kused;
     int guard;
-    grid_step <= step[ACQ_STEP_W-1:0];
+    acq_grid_step <= step[ACQ_STEP_W-1:0];
     cfg_drift_ratio <= ratio[DRIFT_RATIO_W-1:0];
-    grid_acc_target <= target[SYM_COUNT_W-1:0];
+    acq_grid_acc_target <= target[SYM_COUNT_W-1:0];
     @(posedge clk);
-    grid_restart <= 1'b1;
+    acq_grid_restart <= 1'b1;
     @(posedge clk);
-    grid_restart <= 1'b0;
+    acq_grid_restart <= 1'b0;
     repeat (4) @(posedge clk);
     drops   = 0;
     repeats = 0;
-    grid_b0 <= 1'b1;
+    acq_grid_b0 <= 1'b1;
     @(posedge clk);
-    grid_b0 <= 1'b0;
+    acq_grid_b0 <= 1'b0;
     repeat (DELAY + symbols * SYMBOL_CYCLES) @(posedge clk);
-    grid_stop <= 1'b1;
+    acq_grid_stop <= 1'b1;
     @(posedge clk);
-    grid_stop <= 1'b0;
+    acq_grid_stop <= 1'b0;
     guard = 0;
-    while (!grid_end && guard < 2 * SYMBOL_CYCLES) begin
+    while (!acq_grid_end && guard < 2 * SYMBOL_CYCLES) begin
       @(posedge clk);
       guard++;
     end
-    if (!grid_end) begin
+    if (!acq_grid_end) begin
       $error("%s: no grid_end", name);
       errors++;
       return;
     end
-    model_slips(step, ratio, grid_jm, slips);
-    want_kused = (grid_jm < target) ? grid_jm : target;
+    model_slips(step, ratio, acq_grid_jm, slips);
+    want_kused = (acq_grid_jm < target) ? acq_grid_jm : target;
     sum = 0;
     for (int j = 0; j < want_kused; j++) sum += slips[j];
     $display("%s: step %0d ratio %0d jm %0d used %0d slip sum %0d drops %0d repeats %0d", name,
-             step, ratio, grid_jm, grid_kused, grid_slip_sum, drops, repeats);
-    if (grid_kused != want_kused) begin
-      $error("%s: used %0d, expected %0d", name, grid_kused, want_kused);
+             step, ratio, acq_grid_jm, acq_grid_kused, acq_grid_slip_sum, drops, repeats);
+    if (acq_grid_kused != want_kused) begin
+      $error("%s: used %0d, expected %0d", name, acq_grid_kused, want_kused);
       errors++;
     end
-    if (grid_slip_sum != sum) begin
-      $error("%s: slip sum %0d, expected %0d", name, grid_slip_sum, sum);
+    if (acq_grid_slip_sum != sum) begin
+      $error("%s: slip sum %0d, expected %0d", name, acq_grid_slip_sum, sum);
       errors++;
     end
-    if (slips[grid_jm] > 0 && drops != slips[grid_jm]) begin
-      $error("%s: %0d drops, expected %0d", name, drops, slips[grid_jm]);
+    if (slips[acq_grid_jm] > 0 && drops != slips[acq_grid_jm]) begin
+      $error("%s: %0d drops, expected %0d", name, drops, slips[acq_grid_jm]);
       errors++;
     end
-    if (slips[grid_jm] < 0 && repeats != -slips[grid_jm]) begin
-      $error("%s: %0d repeats, expected %0d", name, repeats, -slips[grid_jm]);
+    if (slips[acq_grid_jm] < 0 && repeats != -slips[acq_grid_jm]) begin
+      $error("%s: %0d repeats, expected %0d", name, repeats, -slips[acq_grid_jm]);
       errors++;
     end
     repeat (SYMBOL_CYCLES) @(posedge clk);
