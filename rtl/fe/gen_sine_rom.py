@@ -19,18 +19,26 @@ def main():
         % (AMPLITUDE_BITS, ENTRIES - 1, ENTRIES - 1),
         "",
         "module sfu_fe_sine_rom (",
-        "    input  wire [ %d:0] addr," % (ADDR_W - 1),
-        "    output reg  [%d:0] value" % (VALUE_W - 1),
+        "    fe_rom_addr,",
+        "    fe_rom_value",
         ");",
         "",
+        "  // verilator lint_off UNUSEDPARAM",
+        '  `include "sfu_defs.vh"',
+        '  `include "sfu_fe.vh"',
+        "  // verilator lint_on UNUSEDPARAM",
+        "",
+        "  input wire [FE_ROM_ADDR_W-1:0] fe_rom_addr;",
+        "  output reg [FE_ROM_VALUE_W-1:0] fe_rom_value;",
+        "",
         "  always @(*) begin",
-        "    case (addr)",
+        "    case (fe_rom_addr)",
     ]
     for k in range(ENTRIES):
         entry = int(math.floor(amplitude * math.sin(math.pi / 2 * k / (ENTRIES - 1)) + 0.5))
-        lines.append("      %d'd%d: value = %d'd%d;" % (ADDR_W, k, VALUE_W, entry))
+        lines.append("      %d'd%d: fe_rom_value = %d'd%d;" % (ADDR_W, k, VALUE_W, entry))
     lines += [
-        "      default: value = %d'd0;" % VALUE_W,
+        "      default: fe_rom_value = %d'd0;" % VALUE_W,
         "    endcase",
         "  end",
         "",

@@ -11,39 +11,29 @@ module sfu_fe #(
     parameter FFT_N = 1024
 ) (
     // verilator lint_on UNUSEDPARAM
-    input wire clk,
-    input wire rst_n,
-
-    // ADC
-    input wire adc_valid,
-    input wire [7:0] adc_i0,
-    input wire [7:0] adc_q0,
-    input wire [7:0] adc_i1,
-    input wire [7:0] adc_q1,
-
-    // configuration
-    input wire [3:0] cfg_dc_shift,
-    input wire [7:0] cfg_gain,
-
-    // acquisition control
-    input wire acq_dc_freeze,
-    input wire acq_nco_clear,
-    input wire acq_nco_add,
-    input wire [27:0] acq_nco_step,
-
-    // timebase load
-    input wire host_tb_load,
-    input wire [32:0] host_tb_load_value,
-
-    // samples to acquisition
-    output wire fe_valid,
-    output wire [9:0] fe_i0,
-    output wire [9:0] fe_q0,
-    output wire [9:0] fe_i1,
-    output wire [9:0] fe_q1,
-    output wire [39:0] fe_time,
-    output wire [27:0] fe_nco_word,
-    output wire [39:0] sys_time
+    clk,
+    rst_n,
+    adc_valid,
+    adc_i0,
+    adc_q0,
+    adc_i1,
+    adc_q1,
+    cfg_dc_shift,
+    cfg_gain,
+    acq_dc_freeze,
+    acq_nco_clear,
+    acq_nco_add,
+    acq_nco_step,
+    host_tb_load,
+    host_tb_load_value,
+    fe_valid,
+    fe_i0,
+    fe_q0,
+    fe_i1,
+    fe_q1,
+    fe_time,
+    fe_nco_word,
+    sys_time
 );
 
   // The shared constants serve every unit, so most are unused here.
@@ -51,6 +41,40 @@ module sfu_fe #(
   `include "sfu_defs.vh"
   `include "sfu_fe.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // ADC
+  input wire adc_valid;
+  input wire [ADC_W-1:0] adc_i0;
+  input wire [ADC_W-1:0] adc_q0;
+  input wire [ADC_W-1:0] adc_i1;
+  input wire [ADC_W-1:0] adc_q1;
+
+  // configuration
+  input wire [DC_SHIFT_W-1:0] cfg_dc_shift;
+  input wire [GAIN_W-1:0] cfg_gain;
+
+  // acquisition control
+  input wire acq_dc_freeze;
+  input wire acq_nco_clear;
+  input wire acq_nco_add;
+  input wire [NCO_W-1:0] acq_nco_step;
+
+  // timebase load
+  input wire host_tb_load;
+  input wire [TIME_CYCLE_W-1:0] host_tb_load_value;
+
+  // samples to acquisition
+  output wire fe_valid;
+  output wire [SAMPLE_W-1:0] fe_i0;
+  output wire [SAMPLE_W-1:0] fe_q0;
+  output wire [SAMPLE_W-1:0] fe_i1;
+  output wire [SAMPLE_W-1:0] fe_q1;
+  output wire [TIME_W-1:0] fe_time;
+  output wire [NCO_W-1:0] fe_nco_word;
+  output wire [TIME_W-1:0] sys_time;
 
   localparam TIME_LOW_W = 16;
   localparam TIME_HIGH_W = TIME_CYCLE_W - TIME_LOW_W;
@@ -170,9 +194,12 @@ module sfu_fe #(
     begin
       negated = ~shifted;
       partial = estimate ^ negated ^ mean;
-      carries = {(estimate[FE_DC_W-2:0] & negated[FE_DC_W-2:0]) |
+      carries = {
+        (estimate[FE_DC_W-2:0] & negated[FE_DC_W-2:0]) |
           (estimate[FE_DC_W-2:0] & mean[FE_DC_W-2:0]) |
-          (negated[FE_DC_W-2:0] & mean[FE_DC_W-2:0]), 1'b1};
+          (negated[FE_DC_W-2:0] & mean[FE_DC_W-2:0]),
+        1'b1
+      };
       generate_bits = partial & carries;
       propagate_bits = partial ^ carries;
       group_generate = generate_bits;
@@ -256,10 +283,12 @@ module sfu_fe #(
   // The Q8.20 estimate E moves by 2^-k of the error with every valid pair,
   // written as E - (E >>> k) + (M >>> k) so that the loop is one three-input
   // add.
-  assign fe_dc_next_i = dc_step(fe_dc_estimate_i, dc_shift(fe_dc_estimate_i, fe_dc_coarse, fe_dc_fine),
-                                fe_dc_mean_i_s2);
-  assign fe_dc_next_q = dc_step(fe_dc_estimate_q, dc_shift(fe_dc_estimate_q, fe_dc_coarse, fe_dc_fine),
-                                fe_dc_mean_q_s2);
+  assign fe_dc_next_i = dc_step(
+      fe_dc_estimate_i, dc_shift(fe_dc_estimate_i, fe_dc_coarse, fe_dc_fine), fe_dc_mean_i_s2
+  );
+  assign fe_dc_next_q = dc_step(
+      fe_dc_estimate_q, dc_shift(fe_dc_estimate_q, fe_dc_coarse, fe_dc_fine), fe_dc_mean_q_s2
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,7 +333,7 @@ module sfu_fe #(
       fe_i1_s2 <= {FE_CORR_W{1'b0}};
       fe_q1_s2 <= {FE_CORR_W{1'b0}};
     end else begin
-      fe_valid_s2  <= fe_valid_s1;
+      fe_valid_s2 <= fe_valid_s1;
       fe_dc_mean_i_s2 <= fe_dc_mean_i_s1 >>> cfg_dc_shift;
       fe_dc_mean_q_s2 <= fe_dc_mean_q_s1 >>> cfg_dc_shift;
       if (fe_valid_s1) begin
@@ -327,26 +356,26 @@ module sfu_fe #(
   genvar component;
   generate
     for (component = 0; component < COMPONENTS; component = component + 1) begin : g_gain
-      wire signed [FE_CORR_W-1:0] corrected;
-      wire signed [FE_GAIN_PART_W:0] gain_low;
-      wire signed [FE_GAIN_PART_W:0] gain_high;
-      wire signed [FE_GAIN_PROD_W-1:0] product_low;
-      wire signed [FE_GAIN_PROD_W-1:0] product_high;
-      wire [FE_GAIN_PROD_W-1:0] stored_low;
-      wire [FE_GAIN_PROD_W-1:0] stored_high;
-      wire [FE_GAIN_SUM_W-1:0] sum;
+      wire signed [FE_CORR_W-1:0] fe_corrected;
+      wire signed [FE_GAIN_PART_W:0] fe_gain_low;
+      wire signed [FE_GAIN_PART_W:0] fe_gain_high;
+      wire signed [FE_GAIN_PROD_W-1:0] fe_product_low;
+      wire signed [FE_GAIN_PROD_W-1:0] fe_product_high;
+      wire [FE_GAIN_PROD_W-1:0] fe_stored_low;
+      wire [FE_GAIN_PROD_W-1:0] fe_stored_high;
+      wire [FE_GAIN_SUM_W-1:0] fe_sum;
 
-      assign corrected = fe_corrected_s2[component*FE_CORR_W+:FE_CORR_W];
-      assign gain_low = {1'b0, cfg_gain[FE_GAIN_PART_W-1:0]};
-      assign gain_high = {1'b0, cfg_gain[GAIN_W-1:FE_GAIN_PART_W]};
-      assign product_low = corrected * gain_low;
-      assign product_high = corrected * gain_high;
+      assign fe_corrected = fe_corrected_s2[component*FE_CORR_W+:FE_CORR_W];
+      assign fe_gain_low = {1'b0, cfg_gain[FE_GAIN_PART_W-1:0]};
+      assign fe_gain_high = {1'b0, cfg_gain[GAIN_W-1:FE_GAIN_PART_W]};
+      assign fe_product_low = fe_corrected * fe_gain_low;
+      assign fe_product_high = fe_corrected * fe_gain_high;
 
       // round half up, then saturate
-      assign stored_low = fe_gain_low_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W];
-      assign stored_high = fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W];
-      assign sum = {stored_high, {FE_GAIN_PART_W{1'b0}}} +
-          {{GAIN_EXTEND_W{stored_low[FE_GAIN_PROD_W-1]}}, stored_low} + GAIN_ROUND;
+      assign fe_stored_low = fe_gain_low_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W];
+      assign fe_stored_high = fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W];
+      assign fe_sum = {fe_stored_high, {FE_GAIN_PART_W{1'b0}}} +
+          {{GAIN_EXTEND_W{fe_stored_low[FE_GAIN_PROD_W-1]}}, fe_stored_low} + GAIN_ROUND;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -354,9 +383,9 @@ module sfu_fe #(
           fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= {FE_GAIN_PROD_W{1'b0}};
           fe_gained_s4[component*SAMPLE_W+:SAMPLE_W] <= {SAMPLE_W{1'b0}};
         end else begin
-          fe_gain_low_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= product_low;
-          fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= product_high;
-          fe_gained_s4[component*SAMPLE_W+:SAMPLE_W] <= saturate_gain(sum);
+          fe_gain_low_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= fe_product_low;
+          fe_gain_high_s3[component*FE_GAIN_PROD_W+:FE_GAIN_PROD_W] <= fe_product_high;
+          fe_gained_s4[component*SAMPLE_W+:SAMPLE_W] <= saturate_gain(fe_sum);
         end
       end
     end

@@ -2,29 +2,23 @@
 // We keep a phase and a frequency word in turns, round the phase of each lane
 // to ten bits and look up sine and cosine in a quarter-wave table. Each pair
 // is multiplied by exp(-j*phase) with every real multiply split over two
-// stages by coefficient halves, and the result is rounded and saturated.
+// stages by three coefficient parts, and the result is rounded and saturated.
 
 module sfu_fe_derotator (
-    input wire clk,
-    input wire rst_n,
-
-    // NCO control
-    input wire acq_nco_clear,
-    input wire acq_nco_add,
-    input wire [27:0] acq_nco_step,
-    output reg [27:0] fe_nco_word,
-
-    // samples after gain
-    input wire [9:0] fe_i0_s4,
-    input wire [9:0] fe_q0_s4,
-    input wire [9:0] fe_i1_s4,
-    input wire [9:0] fe_q1_s4,
-
-    // derotated samples
-    output wire [9:0] fe_i0_s7,
-    output wire [9:0] fe_q0_s7,
-    output wire [9:0] fe_i1_s7,
-    output wire [9:0] fe_q1_s7
+    clk,
+    rst_n,
+    acq_nco_clear,
+    acq_nco_add,
+    acq_nco_step,
+    fe_nco_word,
+    fe_i0_s4,
+    fe_q0_s4,
+    fe_i1_s4,
+    fe_q1_s4,
+    fe_i0_s7,
+    fe_q0_s7,
+    fe_i1_s7,
+    fe_q1_s7
 );
 
   // The shared constants serve every unit, so most are unused here.
@@ -32,6 +26,27 @@ module sfu_fe_derotator (
   `include "sfu_defs.vh"
   `include "sfu_fe.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // NCO control
+  input wire acq_nco_clear;
+  input wire acq_nco_add;
+  input wire [NCO_W-1:0] acq_nco_step;
+  output reg [NCO_W-1:0] fe_nco_word;
+
+  // samples after gain
+  input wire [SAMPLE_W-1:0] fe_i0_s4;
+  input wire [SAMPLE_W-1:0] fe_q0_s4;
+  input wire [SAMPLE_W-1:0] fe_i1_s4;
+  input wire [SAMPLE_W-1:0] fe_q1_s4;
+
+  // derotated samples
+  output wire [SAMPLE_W-1:0] fe_i0_s7;
+  output wire [SAMPLE_W-1:0] fe_q0_s7;
+  output wire [SAMPLE_W-1:0] fe_i1_s7;
+  output wire [SAMPLE_W-1:0] fe_q1_s7;
 
   localparam LANES = 2;
   localparam ANGLE_SHIFT = NCO_W - FE_ANGLE_W;
@@ -131,185 +146,185 @@ module sfu_fe_derotator (
       // angle, table, coefficient
       // Only the top bits of the lane phase are used.
       // verilator lint_off UNUSEDSIGNAL
-      wire [NCO_W-1:0] lane_phase;
+      wire [NCO_W-1:0] fe_lane_phase;
       // verilator lint_on UNUSEDSIGNAL
-      reg [FE_ANGLE_W-1:0] angle_s2;
-      wire [1:0] quadrant;
-      wire [FE_ROM_ADDR_W-1:0] sine_addr;
-      wire [FE_ROM_ADDR_W-1:0] cosine_addr;
-      wire [FE_ROM_VALUE_W-1:0] sine_value;
-      wire [FE_ROM_VALUE_W-1:0] cosine_value;
-      reg [1:0] quadrant_s3;
-      reg [FE_COEF_W-1:0] sine_s3;
-      reg [FE_COEF_W-1:0] cosine_s3;
-      reg [FE_COEF_W-1:0] coef_cos_s4;
-      reg [FE_COEF_W-1:0] coef_sin_s4;
+      reg [FE_ANGLE_W-1:0] fe_angle_s2;
+      wire [1:0] fe_quadrant;
+      wire [FE_ROM_ADDR_W-1:0] fe_sine_addr;
+      wire [FE_ROM_ADDR_W-1:0] fe_cosine_addr;
+      wire [FE_ROM_VALUE_W-1:0] fe_sine_value;
+      wire [FE_ROM_VALUE_W-1:0] fe_cosine_value;
+      reg [1:0] fe_quadrant_s3;
+      reg [FE_COEF_W-1:0] fe_sine_s3;
+      reg [FE_COEF_W-1:0] fe_cosine_s3;
+      reg [FE_COEF_W-1:0] fe_coef_cos_s4;
+      reg [FE_COEF_W-1:0] fe_coef_sin_s4;
 
       // products and sums
-      wire signed [SAMPLE_W-1:0] sample_i;
-      wire signed [SAMPLE_W-1:0] sample_q;
-      wire signed [FE_COEF_LO_W:0] cos_low;
-      wire signed [FE_COEF_MID_W:0] cos_mid;
-      wire signed [FE_COEF_HI_W-1:0] cos_high;
-      wire signed [FE_COEF_LO_W:0] sin_low;
-      wire signed [FE_COEF_MID_W:0] sin_mid;
-      wire signed [FE_COEF_HI_W-1:0] sin_high;
-      reg signed [FE_ROT_PROD_W-1:0] i_cos_low_s5;
-      reg signed [FE_ROT_PROD_W-1:0] i_cos_mid_s5;
-      reg signed [FE_ROT_PROD_W-1:0] i_cos_high_s5;
-      reg signed [FE_ROT_PROD_W-1:0] q_sin_low_s5;
-      reg signed [FE_ROT_PROD_W-1:0] q_sin_mid_s5;
-      reg signed [FE_ROT_PROD_W-1:0] q_sin_high_s5;
-      reg signed [FE_ROT_PROD_W-1:0] q_cos_low_s5;
-      reg signed [FE_ROT_PROD_W-1:0] q_cos_mid_s5;
-      reg signed [FE_ROT_PROD_W-1:0] q_cos_high_s5;
-      reg signed [FE_ROT_PROD_W-1:0] i_sin_low_s5;
-      reg signed [FE_ROT_PROD_W-1:0] i_sin_mid_s5;
-      reg signed [FE_ROT_PROD_W-1:0] i_sin_high_s5;
-      reg [FE_ROT_SUM_W-1:0] real_s6;
-      reg [FE_ROT_SUM_W-1:0] imag_s6;
-      reg [SAMPLE_W-1:0] real_s7;
-      reg [SAMPLE_W-1:0] imag_s7;
-      wire [FE_ROT_SUM_W-1:0] i_cos;
-      wire [FE_ROT_SUM_W-1:0] q_sin;
-      wire [FE_ROT_SUM_W-1:0] q_cos;
-      wire [FE_ROT_SUM_W-1:0] i_sin;
-      wire [FE_ROT_SUM_W-1:0] real_sum;
-      wire [FE_ROT_SUM_W-1:0] imag_sum;
+      wire signed [SAMPLE_W-1:0] fe_sample_i;
+      wire signed [SAMPLE_W-1:0] fe_sample_q;
+      wire signed [FE_COEF_LO_W:0] fe_cos_low;
+      wire signed [FE_COEF_MID_W:0] fe_cos_mid;
+      wire signed [FE_COEF_HI_W-1:0] fe_cos_high;
+      wire signed [FE_COEF_LO_W:0] fe_sin_low;
+      wire signed [FE_COEF_MID_W:0] fe_sin_mid;
+      wire signed [FE_COEF_HI_W-1:0] fe_sin_high;
+      reg signed [FE_ROT_PROD_W-1:0] fe_i_cos_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_i_cos_mid_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_i_cos_high_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_q_sin_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_q_sin_mid_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_q_sin_high_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_q_cos_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_q_cos_mid_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_q_cos_high_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_i_sin_low_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_i_sin_mid_s5;
+      reg signed [FE_ROT_PROD_W-1:0] fe_i_sin_high_s5;
+      reg [FE_ROT_SUM_W-1:0] fe_real_s6;
+      reg [FE_ROT_SUM_W-1:0] fe_imag_s6;
+      reg [SAMPLE_W-1:0] fe_real_s7;
+      reg [SAMPLE_W-1:0] fe_imag_s7;
+      wire [FE_ROT_SUM_W-1:0] fe_i_cos;
+      wire [FE_ROT_SUM_W-1:0] fe_q_sin;
+      wire [FE_ROT_SUM_W-1:0] fe_q_cos;
+      wire [FE_ROT_SUM_W-1:0] fe_i_sin;
+      wire [FE_ROT_SUM_W-1:0] fe_real_sum;
+      wire [FE_ROT_SUM_W-1:0] fe_imag_sum;
 
       // lane 1 is one sample, so one word, ahead of lane 0
       if (lane == 0) begin : g_phase_first
-        assign lane_phase = fe_nco_phase;
+        assign fe_lane_phase = fe_nco_phase;
       end else begin : g_phase_second
-        assign lane_phase = fe_nco_phase + fe_nco_word;
+        assign fe_lane_phase = fe_nco_phase + fe_nco_word;
       end
 
       // round the angle half up
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) angle_s2 <= {FE_ANGLE_W{1'b0}};
+        if (!rst_n) fe_angle_s2 <= {FE_ANGLE_W{1'b0}};
         else
-          angle_s2 <= lane_phase[NCO_W-1:ANGLE_SHIFT] +
-              {{(FE_ANGLE_W - 1) {1'b0}}, lane_phase[ANGLE_SHIFT-1]};
+          fe_angle_s2 <= fe_lane_phase[NCO_W-1:ANGLE_SHIFT] +
+              {{(FE_ANGLE_W - 1) {1'b0}}, fe_lane_phase[ANGLE_SHIFT-1]};
       end
 
       // quarter-wave lookup
-      assign quadrant = angle_s2[FE_ANGLE_W-1:FE_ROM_INDEX_W];
-      assign sine_addr = {1'b0, angle_s2[FE_ROM_INDEX_W-1:0]};
-      assign cosine_addr = QUARTER - sine_addr;
+      assign fe_quadrant = fe_angle_s2[FE_ANGLE_W-1:FE_ROM_INDEX_W];
+      assign fe_sine_addr = {1'b0, fe_angle_s2[FE_ROM_INDEX_W-1:0]};
+      assign fe_cosine_addr = QUARTER - fe_sine_addr;
 
       sfu_fe_sine_rom u_sine_rom (
-          .addr (sine_addr),
-          .value(sine_value)
+          .fe_rom_addr (fe_sine_addr),
+          .fe_rom_value(fe_sine_value)
       );
 
       sfu_fe_sine_rom u_cosine_rom (
-          .addr (cosine_addr),
-          .value(cosine_value)
+          .fe_rom_addr (fe_cosine_addr),
+          .fe_rom_value(fe_cosine_value)
       );
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          quadrant_s3 <= 2'd0;
-          sine_s3 <= {FE_COEF_W{1'b0}};
-          cosine_s3 <= {FE_COEF_W{1'b0}};
+          fe_quadrant_s3 <= 2'd0;
+          fe_sine_s3 <= {FE_COEF_W{1'b0}};
+          fe_cosine_s3 <= {FE_COEF_W{1'b0}};
         end else begin
-          quadrant_s3 <= quadrant;
-          sine_s3 <= {1'b0, sine_value};
-          cosine_s3 <= {1'b0, cosine_value};
+          fe_quadrant_s3 <= fe_quadrant;
+          fe_sine_s3 <= {1'b0, fe_sine_value};
+          fe_cosine_s3 <= {1'b0, fe_cosine_value};
         end
       end
 
       // signs by quadrant
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          coef_cos_s4 <= {FE_COEF_W{1'b0}};
-          coef_sin_s4 <= {FE_COEF_W{1'b0}};
+          fe_coef_cos_s4 <= {FE_COEF_W{1'b0}};
+          fe_coef_sin_s4 <= {FE_COEF_W{1'b0}};
         end else begin
-          case (quadrant_s3)
+          case (fe_quadrant_s3)
             QUADRANT_0: begin
-              coef_cos_s4 <= cosine_s3;
-              coef_sin_s4 <= sine_s3;
+              fe_coef_cos_s4 <= fe_cosine_s3;
+              fe_coef_sin_s4 <= fe_sine_s3;
             end
             QUADRANT_1: begin
-              coef_cos_s4 <= -sine_s3;
-              coef_sin_s4 <= cosine_s3;
+              fe_coef_cos_s4 <= -fe_sine_s3;
+              fe_coef_sin_s4 <= fe_cosine_s3;
             end
             QUADRANT_2: begin
-              coef_cos_s4 <= -cosine_s3;
-              coef_sin_s4 <= -sine_s3;
+              fe_coef_cos_s4 <= -fe_cosine_s3;
+              fe_coef_sin_s4 <= -fe_sine_s3;
             end
             default: begin
-              coef_cos_s4 <= sine_s3;
-              coef_sin_s4 <= -cosine_s3;
+              fe_coef_cos_s4 <= fe_sine_s3;
+              fe_coef_sin_s4 <= -fe_cosine_s3;
             end
           endcase
         end
       end
 
       // partial products
-      assign sample_i = fe_sample_s4[(2*lane)*SAMPLE_W+:SAMPLE_W];
-      assign sample_q = fe_sample_s4[(2*lane+1)*SAMPLE_W+:SAMPLE_W];
-      assign cos_low  = {1'b0, coef_cos_s4[FE_COEF_LO_W-1:0]};
-      assign cos_mid  = {1'b0, coef_cos_s4[HIGH_SHIFT-1:MID_SHIFT]};
-      assign cos_high = coef_cos_s4[FE_COEF_W-1:HIGH_SHIFT];
-      assign sin_low  = {1'b0, coef_sin_s4[FE_COEF_LO_W-1:0]};
-      assign sin_mid  = {1'b0, coef_sin_s4[HIGH_SHIFT-1:MID_SHIFT]};
-      assign sin_high = coef_sin_s4[FE_COEF_W-1:HIGH_SHIFT];
+      assign fe_sample_i = fe_sample_s4[(2*lane)*SAMPLE_W+:SAMPLE_W];
+      assign fe_sample_q = fe_sample_s4[(2*lane+1)*SAMPLE_W+:SAMPLE_W];
+      assign fe_cos_low  = {1'b0, fe_coef_cos_s4[FE_COEF_LO_W-1:0]};
+      assign fe_cos_mid  = {1'b0, fe_coef_cos_s4[HIGH_SHIFT-1:MID_SHIFT]};
+      assign fe_cos_high = fe_coef_cos_s4[FE_COEF_W-1:HIGH_SHIFT];
+      assign fe_sin_low  = {1'b0, fe_coef_sin_s4[FE_COEF_LO_W-1:0]};
+      assign fe_sin_mid  = {1'b0, fe_coef_sin_s4[HIGH_SHIFT-1:MID_SHIFT]};
+      assign fe_sin_high = fe_coef_sin_s4[FE_COEF_W-1:HIGH_SHIFT];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          i_cos_low_s5 <= {FE_ROT_PROD_W{1'b0}};
-          i_cos_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
-          i_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_sin_low_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_sin_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_cos_low_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_cos_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
-          q_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
-          i_sin_low_s5 <= {FE_ROT_PROD_W{1'b0}};
-          i_sin_mid_s5 <= {FE_ROT_PROD_W{1'b0}};
-          i_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+          fe_i_cos_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_i_cos_mid_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_i_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+          fe_q_sin_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_q_sin_mid_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_q_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+          fe_q_cos_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_q_cos_mid_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_q_cos_high_s5 <= {FE_ROT_PROD_W{1'b0}};
+          fe_i_sin_low_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_i_sin_mid_s5  <= {FE_ROT_PROD_W{1'b0}};
+          fe_i_sin_high_s5 <= {FE_ROT_PROD_W{1'b0}};
         end else begin
-          i_cos_low_s5 <= sample_i * cos_low;
-          i_cos_mid_s5 <= sample_i * cos_mid;
-          i_cos_high_s5 <= sample_i * cos_high;
-          q_sin_low_s5 <= sample_q * sin_low;
-          q_sin_mid_s5 <= sample_q * sin_mid;
-          q_sin_high_s5 <= sample_q * sin_high;
-          q_cos_low_s5 <= sample_q * cos_low;
-          q_cos_mid_s5 <= sample_q * cos_mid;
-          q_cos_high_s5 <= sample_q * cos_high;
-          i_sin_low_s5 <= sample_i * sin_low;
-          i_sin_mid_s5 <= sample_i * sin_mid;
-          i_sin_high_s5 <= sample_i * sin_high;
+          fe_i_cos_low_s5  <= fe_sample_i * fe_cos_low;
+          fe_i_cos_mid_s5  <= fe_sample_i * fe_cos_mid;
+          fe_i_cos_high_s5 <= fe_sample_i * fe_cos_high;
+          fe_q_sin_low_s5  <= fe_sample_q * fe_sin_low;
+          fe_q_sin_mid_s5  <= fe_sample_q * fe_sin_mid;
+          fe_q_sin_high_s5 <= fe_sample_q * fe_sin_high;
+          fe_q_cos_low_s5  <= fe_sample_q * fe_cos_low;
+          fe_q_cos_mid_s5  <= fe_sample_q * fe_cos_mid;
+          fe_q_cos_high_s5 <= fe_sample_q * fe_cos_high;
+          fe_i_sin_low_s5  <= fe_sample_i * fe_sin_low;
+          fe_i_sin_mid_s5  <= fe_sample_i * fe_sin_mid;
+          fe_i_sin_high_s5 <= fe_sample_i * fe_sin_high;
         end
       end
 
       // (I + jQ)(cos - j sin), rounded half up
-      assign i_cos = join_parts(i_cos_high_s5, i_cos_mid_s5, i_cos_low_s5);
-      assign q_sin = join_parts(q_sin_high_s5, q_sin_mid_s5, q_sin_low_s5);
-      assign q_cos = join_parts(q_cos_high_s5, q_cos_mid_s5, q_cos_low_s5);
-      assign i_sin = join_parts(i_sin_high_s5, i_sin_mid_s5, i_sin_low_s5);
-      assign real_sum = i_cos + q_sin + ROT_ROUND;
-      assign imag_sum = q_cos - i_sin + ROT_ROUND;
+      assign fe_i_cos = join_parts(fe_i_cos_high_s5, fe_i_cos_mid_s5, fe_i_cos_low_s5);
+      assign fe_q_sin = join_parts(fe_q_sin_high_s5, fe_q_sin_mid_s5, fe_q_sin_low_s5);
+      assign fe_q_cos = join_parts(fe_q_cos_high_s5, fe_q_cos_mid_s5, fe_q_cos_low_s5);
+      assign fe_i_sin = join_parts(fe_i_sin_high_s5, fe_i_sin_mid_s5, fe_i_sin_low_s5);
+      assign fe_real_sum = fe_i_cos + fe_q_sin + ROT_ROUND;
+      assign fe_imag_sum = fe_q_cos - fe_i_sin + ROT_ROUND;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          real_s6 <= {FE_ROT_SUM_W{1'b0}};
-          imag_s6 <= {FE_ROT_SUM_W{1'b0}};
-          real_s7 <= {SAMPLE_W{1'b0}};
-          imag_s7 <= {SAMPLE_W{1'b0}};
+          fe_real_s6 <= {FE_ROT_SUM_W{1'b0}};
+          fe_imag_s6 <= {FE_ROT_SUM_W{1'b0}};
+          fe_real_s7 <= {SAMPLE_W{1'b0}};
+          fe_imag_s7 <= {SAMPLE_W{1'b0}};
         end else begin
-          real_s6 <= real_sum;
-          imag_s6 <= imag_sum;
-          real_s7 <= saturate_rotation(real_s6);
-          imag_s7 <= saturate_rotation(imag_s6);
+          fe_real_s6 <= fe_real_sum;
+          fe_imag_s6 <= fe_imag_sum;
+          fe_real_s7 <= saturate_rotation(fe_real_s6);
+          fe_imag_s7 <= saturate_rotation(fe_imag_s6);
         end
       end
 
-      assign fe_sample_s7[(2*lane)*SAMPLE_W+:SAMPLE_W]   = real_s7;
-      assign fe_sample_s7[(2*lane+1)*SAMPLE_W+:SAMPLE_W] = imag_s7;
+      assign fe_sample_s7[(2*lane)*SAMPLE_W+:SAMPLE_W]   = fe_real_s7;
+      assign fe_sample_s7[(2*lane+1)*SAMPLE_W+:SAMPLE_W] = fe_imag_s7;
     end
   endgenerate
 
