@@ -122,6 +122,7 @@ module sfu_acq #(
   // correlator
   wire acq_corr_valid;
   wire [ACQ_PHASE_W-1:0] acq_corr_phase;
+  wire acq_corr_first;
   wire signed [ACQ_CORR_W-1:0] acq_corr_i;
   wire signed [ACQ_CORR_W-1:0] acq_corr_q;
   wire [ACQ_MAG_W-1:0] acq_corr_mag;
@@ -140,6 +141,7 @@ module sfu_acq #(
       .host_code(host_code),
       .acq_corr_valid(acq_corr_valid),
       .acq_corr_phase(acq_corr_phase),
+      .acq_corr_first(acq_corr_first),
       .acq_corr_i(acq_corr_i),
       .acq_corr_q(acq_corr_q),
       .acq_corr_mag(acq_corr_mag)
@@ -169,6 +171,7 @@ module sfu_acq #(
       .cfg_det_symbols(cfg_det_symbols),
       .acq_corr_valid(acq_corr_valid),
       .acq_corr_phase(acq_corr_phase),
+      .acq_corr_first(acq_corr_first),
       .acq_corr_i(acq_corr_i),
       .acq_corr_q(acq_corr_q),
       .acq_corr_mag(acq_corr_mag),
@@ -214,11 +217,14 @@ module sfu_acq #(
 
   // delay buffer
   wire [INDEX_W-1:0] acq_ctrl_guard;
+  wire acq_grid_drop_next;
+  wire acq_grid_repeat_next;
+  wire [ACQ_DLY_CW-1:0] acq_dly_cycles;
+  // The queue state, slip strobes and bank strobes below are watched by the
+  // bound checker.
+  // verilator lint_off UNUSEDSIGNAL
   wire acq_grid_drop;
   wire acq_grid_repeat;
-  wire [ACQ_DLY_CW-1:0] acq_dly_cycles;
-  // The queue state and bank strobes below are watched by the bound checker.
-  // verilator lint_off UNUSEDSIGNAL
   wire acq_dly_running;
   wire acq_dly_underrun;
   // verilator lint_on UNUSEDSIGNAL
@@ -240,8 +246,8 @@ module sfu_acq #(
       .acq_dly_in_q1(acq_in_q1_s1),
       .acq_dly_restart(acq_ctrl_restart),
       .acq_dly_guard(acq_ctrl_guard),
-      .acq_dly_drop(acq_grid_drop),
-      .acq_dly_repeat(acq_grid_repeat),
+      .acq_dly_drop_next(acq_grid_drop_next),
+      .acq_dly_repeat_next(acq_grid_repeat_next),
       .acq_dly_cycles(acq_dly_cycles),
       .acq_dly_running(acq_dly_running),
       .acq_dly_underrun(acq_dly_underrun),
@@ -282,6 +288,8 @@ module sfu_acq #(
       .cfg_drift_ratio(cfg_drift_ratio),
       .acq_grid_drop(acq_grid_drop),
       .acq_grid_repeat(acq_grid_repeat),
+      .acq_grid_drop_next(acq_grid_drop_next),
+      .acq_grid_repeat_next(acq_grid_repeat_next),
       .acq_grid_acc_en(acq_grid_acc_en),
       .acq_grid_acc_first(acq_grid_acc_first),
       .acq_grid_acc_pos(acq_grid_acc_pos),

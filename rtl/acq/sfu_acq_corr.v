@@ -18,6 +18,7 @@ module sfu_acq_corr #(
     host_code,
     acq_corr_valid,
     acq_corr_phase,
+    acq_corr_first,
     acq_corr_i,
     acq_corr_q,
     acq_corr_mag
@@ -39,6 +40,7 @@ module sfu_acq_corr #(
   input wire [CODE_W-1:0] host_code;
   output reg acq_corr_valid;
   output reg [ACQ_PHASE_W-1:0] acq_corr_phase;
+  output reg acq_corr_first;
   output reg signed [ACQ_CORR_W-1:0] acq_corr_i;
   output reg signed [ACQ_CORR_W-1:0] acq_corr_q;
   output reg [ACQ_MAG_W-1:0] acq_corr_mag;
@@ -253,6 +255,7 @@ module sfu_acq_corr #(
       acq_phase_s3   <= {ACQ_PHASE_W{1'b0}};
       acq_corr_valid <= 1'b0;
       acq_corr_phase <= {ACQ_PHASE_W{1'b0}};
+      acq_corr_first <= 1'b0;
     end else begin
       acq_valid_s2   <= acq_joined_valid_s1;
       acq_phase_s2   <= acq_joined_phase_s1;
@@ -260,6 +263,7 @@ module sfu_acq_corr #(
       acq_phase_s3   <= acq_phase_s2;
       acq_corr_valid <= acq_valid_s3;
       acq_corr_phase <= acq_phase_s3;
+      acq_corr_first <= acq_phase_s3 == {ACQ_PHASE_W{1'b0}};
     end
   end
 

@@ -17,8 +17,8 @@ module sfu_acq_delay #(
     acq_dly_in_q1,
     acq_dly_restart,
     acq_dly_guard,
-    acq_dly_drop,
-    acq_dly_repeat,
+    acq_dly_drop_next,
+    acq_dly_repeat_next,
     acq_dly_cycles,
     acq_dly_running,
     acq_dly_underrun,
@@ -43,8 +43,8 @@ module sfu_acq_delay #(
   input wire [SAMPLE_W-1:0] acq_dly_in_q1;
   input wire acq_dly_restart;
   input wire [INDEX_W-1:0] acq_dly_guard;
-  input wire acq_dly_drop;
-  input wire acq_dly_repeat;
+  input wire acq_dly_drop_next;
+  input wire acq_dly_repeat_next;
   output reg [ACQ_DLY_CW-1:0] acq_dly_cycles;
   output reg acq_dly_running;
   output wire acq_dly_underrun;
@@ -94,6 +94,7 @@ module sfu_acq_delay #(
   reg [SAMPLE_BITS*ACQ_QUEUE_DEPTH-1:0] acq_queue_next;
   reg [ACQ_QUEUE_CW-1:0] acq_queue_kept;
   reg [1:0] acq_pop_count;
+  reg acq_running_next;
   wire [ACQ_QUEUE_CW-1:0] acq_pop_wide = {{(ACQ_QUEUE_CW - 2) {1'b0}}, acq_pop_count};
   wire [WORD_W-1:0] acq_read_word;
   wire [ACQ_QUEUE_CW-1:0] acq_queue_promised = acq_queue_count + (acq_read_pending ? ACQ_WORD_SAMPLES : 0);
@@ -101,15 +102,30 @@ module sfu_acq_delay #(
   wire [ACQ_DLY_AW-1:0] acq_read_addr_now = acq_prime_now ? acq_write_addr - acq_delay_words : acq_read_addr;
   integer slot;
 
+  // samples taken from the queue in the next cycle
+  // The count is registered a cycle ahead from the grid's early slip strobes,
+  // because it steers every slot of the queue.
   always @(*) begin
-    if (!acq_dly_running) begin
-      acq_pop_count = 2'd0;
-    end else if (acq_dly_drop) begin
-      acq_pop_count = 2'd3;
-    end else if (acq_dly_repeat) begin
-      acq_pop_count = 2'd1;
+    if (acq_dly_restart) begin
+      acq_running_next = 1'b0;
+    end else if (!acq_prime_now && (acq_prime_count != 2'd0)) begin
+      acq_running_next = acq_prime_count == 2'd1;
     end else begin
-      acq_pop_count = 2'd2;
+      acq_running_next = acq_dly_running;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_pop_count <= 2'd0;
+    end else if (!acq_running_next) begin
+      acq_pop_count <= 2'd0;
+    end else if (acq_dly_drop_next) begin
+      acq_pop_count <= 2'd3;
+    end else if (acq_dly_repeat_next) begin
+      acq_pop_count <= 2'd1;
+    end else begin
+      acq_pop_count <= 2'd2;
     end
   end
 

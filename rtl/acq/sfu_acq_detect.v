@@ -19,6 +19,7 @@ module sfu_acq_detect #(
     cfg_det_symbols,
     acq_corr_valid,
     acq_corr_phase,
+    acq_corr_first,
     acq_corr_i,
     acq_corr_q,
     acq_corr_mag,
@@ -46,6 +47,7 @@ module sfu_acq_detect #(
   input wire [ACQ_SYM_CFG_W-1:0] cfg_det_symbols;
   input wire acq_corr_valid;
   input wire [ACQ_PHASE_W-1:0] acq_corr_phase;
+  input wire acq_corr_first;
   input wire [ACQ_CORR_W-1:0] acq_corr_i;
   input wire [ACQ_CORR_W-1:0] acq_corr_q;
   input wire [ACQ_MAG_W-1:0] acq_corr_mag;
@@ -61,19 +63,32 @@ module sfu_acq_detect #(
   localparam [ACQ_PHASE_W-1:0] LAST_PHASE = {ACQ_PHASE_W{1'b1}};
 
   // window floor and peak
-  reg [ACQ_FLOOR_SUM_W-1:0] acq_floor_sum;
+  reg [ACQ_MAG_W-1:0] acq_floor_low;
+  reg [ACQ_PHASE_W-1:0] acq_floor_high;
+  reg acq_floor_carry;
+  reg acq_floor_restart;
+  reg acq_floor_pending;
   reg [ACQ_MAG_W-1:0] acq_peak_mag;
   reg [ACQ_PHASE_W-1:0] acq_peak_phase;
   reg acq_window_end_s1;
   reg [1:0] acq_windows_seen;
   reg [ACQ_THR_W-1:0] acq_threshold;
-  reg [3:0] acq_thr_pipe;
+  reg [4:0] acq_thr_pipe;
 
-  wire acq_first_of_window = acq_corr_phase == {ACQ_PHASE_W{1'b0}};
+  wire acq_first_of_window = acq_corr_first;
 
+  // The floor sum adds its low part with the magnitude and its high part with
+  // the carry in the following cycle. Correlations come every second cycle,
+  // so the sum is whole again before the next one.
   always @(posedge clk) begin
+    if (acq_floor_pending) begin
+      acq_floor_high <= (acq_floor_restart ? {ACQ_PHASE_W{1'b0}} : acq_floor_high) +
+          {{(ACQ_PHASE_W - 1) {1'b0}}, acq_floor_carry};
+    end
     if (acq_corr_valid) begin
-      acq_floor_sum <= (acq_first_of_window ? {ACQ_FLOOR_SUM_W{1'b0}} : acq_floor_sum) + {{ACQ_PHASE_W{1'b0}}, acq_corr_mag};
+      {acq_floor_carry, acq_floor_low} <= {1'b0, acq_first_of_window ? {ACQ_MAG_W{1'b0}} : acq_floor_low} +
+          {1'b0, acq_corr_mag};
+      acq_floor_restart <= acq_first_of_window;
       if (acq_first_of_window || (acq_corr_mag > acq_peak_mag)) begin
         acq_peak_mag   <= acq_corr_mag;
         acq_peak_phase <= acq_corr_phase;
@@ -82,7 +97,7 @@ module sfu_acq_detect #(
   end
 
   // threshold = factor (Q4.4) times floor
-  wire [ACQ_MAG_W-1:0] acq_floor_mean = acq_floor_sum[ACQ_FLOOR_SUM_W-1:ACQ_PHASE_W];
+  wire [ACQ_MAG_W-1:0] acq_floor_mean = {acq_floor_high, acq_floor_low[ACQ_MAG_W-1:ACQ_PHASE_W]};
   // verilator lint_off UNUSEDSIGNAL
   wire signed [ACQ_MAG_W+FACTOR_W+1:0] acq_thr_product;
   // verilator lint_on UNUSEDSIGNAL
@@ -100,13 +115,15 @@ module sfu_acq_detect #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_window_end_s1 <= 1'b0;
-      acq_thr_pipe <= 4'b0000;
+      acq_thr_pipe <= 5'b00000;
+      acq_floor_pending <= 1'b0;
       acq_threshold <= {ACQ_THR_W{1'b1}};
       acq_windows_seen <= 2'd0;
     end else begin
       acq_window_end_s1 <= acq_corr_valid && (acq_corr_phase == LAST_PHASE);
-      acq_thr_pipe <= {acq_thr_pipe[2:0], acq_window_end_s1};
-      if (acq_thr_pipe[3]) begin
+      acq_floor_pending <= acq_corr_valid;
+      acq_thr_pipe <= {acq_thr_pipe[3:0], acq_window_end_s1};
+      if (acq_thr_pipe[4]) begin
         acq_threshold <= acq_thr_product[ACQ_FACTOR_FRAC+:ACQ_THR_W];
       end
       if (acq_det_restart) begin
@@ -146,19 +163,13 @@ module sfu_acq_detect #(
   wire acq_at_late = acq_tracking && acq_corr_valid && (acq_corr_phase == acq_late_phase);
   wire acq_pick_centre = (acq_centre_mag >= acq_early_mag) && (acq_centre_mag >= acq_corr_mag);
   wire acq_pick_early = !acq_pick_centre && (acq_early_mag > acq_corr_mag);
-  reg [ACQ_MAG_W-1:0] acq_pick_mag;
 
-  always @(*) begin
-    if (acq_pick_centre) begin
-      acq_pick_mag = acq_centre_mag;
-    end else if (acq_pick_early) begin
-      acq_pick_mag = acq_early_mag;
-    end else begin
-      acq_pick_mag = acq_corr_mag;
-    end
-  end
-
-  wire acq_pick_low = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, acq_pick_mag} <= acq_threshold;
+  // Each neighbour is held against the threshold beside the pick, so the
+  // two compares do not follow each other.
+  wire acq_centre_low = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, acq_centre_mag} <= acq_threshold;
+  wire acq_early_low = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, acq_early_mag} <= acq_threshold;
+  wire acq_late_low = {{(ACQ_THR_W - ACQ_MAG_W) {1'b0}}, acq_corr_mag} <= acq_threshold;
+  wire acq_pick_low = acq_pick_centre ? acq_centre_low : (acq_pick_early ? acq_early_low : acq_late_low);
 
   always @(posedge clk) begin
     if (acq_at_early) begin

@@ -20,6 +20,8 @@ module sfu_acq_grid #(
     cfg_drift_ratio,
     acq_grid_drop,
     acq_grid_repeat,
+    acq_grid_drop_next,
+    acq_grid_repeat_next,
     acq_grid_acc_en,
     acq_grid_acc_first,
     acq_grid_acc_pos,
@@ -46,6 +48,8 @@ module sfu_acq_grid #(
   input wire [DRIFT_RATIO_W-1:0] cfg_drift_ratio;
   output reg acq_grid_drop;
   output reg acq_grid_repeat;
+  output wire acq_grid_drop_next;
+  output wire acq_grid_repeat_next;
   output wire acq_grid_acc_en;
   output wire acq_grid_acc_first;
   output wire [ACQ_CYC_W-1:0] acq_grid_acc_pos;
@@ -197,14 +201,16 @@ module sfu_acq_grid #(
   // They are registered a cycle ahead because they steer the whole sample
   // queue of the delay buffer.
   wire acq_before_last = acq_active && (acq_position == LAST_POS - 1'b1) && !acq_grid_restart && !acq_grid_b0;
+  assign acq_grid_drop_next   = acq_before_last && acq_slip_next[0];
+  assign acq_grid_repeat_next = acq_before_last && acq_slip_next[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acq_grid_drop   <= 1'b0;
       acq_grid_repeat <= 1'b0;
     end else begin
-      acq_grid_drop   <= acq_before_last && acq_slip_next[0];
-      acq_grid_repeat <= acq_before_last && acq_slip_next[1];
+      acq_grid_drop   <= acq_grid_drop_next;
+      acq_grid_repeat <= acq_grid_repeat_next;
     end
   end
   assign acq_grid_acc_en = acq_active && acq_symbol_acc;

@@ -86,6 +86,7 @@ module sfu_fe #(
   localparam DC_ROUND_SHIFT = FE_DC_FRAC_W - FE_CORR_FRAC_W;
   localparam GAIN_EXTEND_W = FE_GAIN_SUM_W - FE_GAIN_PROD_W;
   localparam COMPONENTS = 4;
+  localparam DC_SHIFTS = 1 << DC_SHIFT_W;
 
   // timebase
   reg [TIME_LOW_W-1:0] fe_time_low;
@@ -113,6 +114,7 @@ module sfu_fe #(
   reg [FE_CORR_W-1:0] fe_dc_offset_q;
   reg [3:0] fe_dc_coarse;
   reg [3:0] fe_dc_fine;
+  reg [DC_SHIFTS-1:0] fe_dc_select;
   reg fe_dc_bypass;
   wire fe_dc_update;
   wire [FE_PAIR_W-1:0] fe_pair_i_s1;
@@ -168,6 +170,21 @@ module sfu_fe #(
       for (step = 0; step < 4; step = step + 1) begin
         moved    = by_four >>> step;
         dc_shift = dc_shift | ({FE_DC_W{fine[step]}} & moved);
+      end
+    end
+  endfunction
+
+  // arithmetic shift right by a one-hot select of every shift
+  function [FE_DC_W-1:0] dc_shift_direct;
+    input [FE_DC_W-1:0] value;
+    input [DC_SHIFTS-1:0] select;
+    reg signed [FE_DC_W-1:0] moved;
+    integer step;
+    begin
+      dc_shift_direct = {FE_DC_W{1'b0}};
+      for (step = 0; step < DC_SHIFTS; step = step + 1) begin
+        moved = $signed(value) >>> step;
+        dc_shift_direct = dc_shift_direct | ({FE_DC_W{select[step]}} & moved);
       end
     end
   endfunction
@@ -257,16 +274,20 @@ module sfu_fe #(
 
   // DC time constant
   // The shift steers the barrel shifters inside the estimate loops, so it is
-  // registered as one-hot selects of a shift by 0, 4, 8 or 12 and a shift by
-  // 0 to 3, which keeps the decode out of the loops.
+  // registered as one-hot selects. The I loop takes a shift by 0, 4, 8 or 12
+  // and a shift by 0 to 3, the Q loop one select for each of the 16 shifts.
+  // With the same selects in both loops synthesis merges the two sets of
+  // registers, and their doubled load then decides the loop timing.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fe_dc_coarse <= 4'b0001;
       fe_dc_fine   <= 4'b0001;
+      fe_dc_select <= {{(DC_SHIFTS - 1) {1'b0}}, 1'b1};
       fe_dc_bypass <= 1'b1;
     end else begin
       fe_dc_coarse <= 4'b0001 << cfg_dc_shift[3:2];
       fe_dc_fine   <= 4'b0001 << cfg_dc_shift[1:0];
+      fe_dc_select <= {{(DC_SHIFTS - 1) {1'b0}}, 1'b1} << cfg_dc_shift;
       fe_dc_bypass <= (cfg_dc_shift == DC_BYPASS);
     end
   end
@@ -287,7 +308,7 @@ module sfu_fe #(
       fe_dc_estimate_i, dc_shift(fe_dc_estimate_i, fe_dc_coarse, fe_dc_fine), fe_dc_mean_i_s2
   );
   assign fe_dc_next_q = dc_step(
-      fe_dc_estimate_q, dc_shift(fe_dc_estimate_q, fe_dc_coarse, fe_dc_fine), fe_dc_mean_q_s2
+      fe_dc_estimate_q, dc_shift_direct(fe_dc_estimate_q, fe_dc_select), fe_dc_mean_q_s2
   );
 
   always @(posedge clk or negedge rst_n) begin

@@ -20,7 +20,6 @@ localparam ACQ_MAG_W = ACQ_CORR_W + 1;
 
 // detection
 localparam ACQ_SYM_CFG_W = 4;
-localparam ACQ_FLOOR_SUM_W = ACQ_MAG_W + ACQ_PHASE_W;
 localparam ACQ_FACTOR_FRAC = 4;
 localparam ACQ_THR_W = ACQ_MAG_W + 4;
 localparam ACQ_DET_DEFAULT = 3;
