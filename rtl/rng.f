@@ -1,4 +1,3 @@
 rtl/rng/sfu_rng_add.v
 rtl/rng/sfu_rng_mac.v
-rtl/rng/sfu_rng_div.v
 rtl/rng/sfu_rng.v

@@ -19,3 +19,8 @@ localparam RNG_DIVIDEND_W = RNG_NUM_W + TOF_FRAC_W;
 localparam RNG_QUOT_W = TOF_W - 1;
 localparam RNG_TOF_MAX = (1 << (TOF_W - 1)) - 1;
 localparam RNG_TOF_MIN = 1 << (TOF_W - 1);
+
+// Divisions start at least RNG_CMD_SPACING cycles apart, so a pool of
+// RNG_DIVIDERS covers the latency of one sfu_div.
+localparam RNG_DIV_LATENCY = 2 * (RNG_QUOT_W / 2 + 1) + 3;
+localparam RNG_DIVIDERS = (RNG_DIV_LATENCY + RNG_CMD_SPACING - 1) / RNG_CMD_SPACING;

@@ -1,7 +1,9 @@
 // Tracker sizes and operation kinds
 
-localparam TRK_SLOTS = 12;
-localparam TRK_SLOT_W = 4;
+// A command holds its slot for about 50 cycles, from the transfer to its
+// issue into the loop, so eight slots cover the ten-cycle command spacing.
+localparam TRK_SLOTS = 8;
+localparam TRK_SLOT_W = 3;
 localparam TRK_COUNT_W = 5;
 localparam TRK_LIMIT_W = TIME_W + 2;
 localparam TRK_GAIN_Q_W = RATE_FRAC_W;
@@ -23,3 +25,9 @@ localparam TRK_KIND_W = 2;
 localparam [TRK_KIND_W-1:0] TRK_KIND_UPDATE = 2'd0;
 localparam [TRK_KIND_W-1:0] TRK_KIND_PREDICT = 2'd1;
 localparam [TRK_KIND_W-1:0] TRK_KIND_REPORT = 2'd2;
+
+// The tracker can take commands back to back after a stall, so divisions
+// queue for the pool, which keeps up with one every TRK_DIV_SPACING cycles.
+localparam TRK_DIV_SPACING = 10;
+localparam TRK_DIV_LATENCY = 2 * (TRK_GAIN_Q_W / 2 + 1) + 3;
+localparam TRK_DIVIDERS = (TRK_DIV_LATENCY + TRK_DIV_SPACING - 1) / TRK_DIV_SPACING;

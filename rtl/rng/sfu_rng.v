@@ -1,10 +1,10 @@
 // Ranging arithmetic, asymmetric double-sided two-way ranging.
 // We look up the three local timestamps, form the four intervals, the
 // denominator and the drift-corrected numerator in a fixed pipeline, and
-// divide in one of RNG_SLOTS multi-cycle dividers taken in turn. Every
-// command holds its slot from acceptance until the tracker takes it, so
-// results leave strictly in acceptance order. We take at most one command
-// every RNG_CMD_SPACING cycles, the rate of the tracker's update loop.
+// hand the division to a small pool of dividers. Every command holds its
+// slot from acceptance until the tracker takes it, so results leave strictly
+// in acceptance order. We take at most one command every RNG_CMD_SPACING
+// cycles, the rate of the tracker's update loop.
 
 module sfu_rng #(
     parameter FFT_N = 1024,
@@ -63,6 +63,15 @@ module sfu_rng #(
   localparam NUM_DELAY = 2;
   localparam DEN_DELAY = 6;
   localparam INTERVAL_DELAY = 10;
+
+  // One-hot slot select, so that no read passes the last slot.
+  function [RNG_SLOTS-1:0] slot_select;
+    input [RNG_SLOT_W-1:0] slot;
+    integer i;
+    begin
+      for (i = 0; i < RNG_SLOTS; i = i + 1) slot_select[i] = slot == i[RNG_SLOT_W-1:0];
+    end
+  endfunction
 
   // slot state
   reg rng_running;
@@ -152,6 +161,17 @@ module sfu_rng #(
   reg [RNG_SPREAD_W-1:0] rng_den_pipe[0:DEN_DELAY-1];
   reg [DEN_DELAY-1:0] rng_den_zero_pipe;
   reg [NUM_DELAY-1:0] rng_negative_pipe;
+
+  // divider pool results
+  // Divisions come at least RNG_CMD_SPACING cycles apart, so the pool always
+  // has a free divider and its ready flag is only checked.
+  // verilator lint_off UNUSEDSIGNAL
+  wire rng_div_ready_s15;
+  // verilator lint_on UNUSEDSIGNAL
+  wire rng_div_done_s42;
+  wire [RNG_SLOT_W-1:0] rng_div_slot_s42;
+  wire [RNG_QUOT_W-1:0] rng_quotient_s42;
+  wire rng_overflow_s42;
 
   wire rng_accept = host_cmd_valid && rng_cmd_ready;
   wire rng_out_fire = rng_out_valid && trk_in_ready;
@@ -442,35 +462,39 @@ module sfu_rng #(
     rng_negative_pipe <= {rng_negative_pipe[NUM_DELAY-2:0], rng_num_s13[RNG_NUM_W-1]};
   end
 
-  // dividers taken in turn
+  // divider pool
+  sfu_div_pool #(
+      .NUM_W(RNG_DIVIDEND_W),
+      .DEN_W(RNG_SPREAD_W),
+      .QUOT_W(RNG_QUOT_W),
+      .TAG_W(RNG_SLOT_W),
+      .DIVIDERS(RNG_DIVIDERS)
+  ) u_div_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pool_start(rng_divide_s15),
+      .pool_ready(rng_div_ready_s15),
+      .pool_tag(rng_slot_s15),
+      .pool_numerator({rng_num_abs_s15, {TOF_FRAC_W{1'b0}}}),
+      .pool_denominator(rng_den_pipe[DEN_DELAY-1]),
+      .pool_done(rng_div_done_s42),
+      .pool_done_tag(rng_div_slot_s42),
+      .pool_quotient(rng_quotient_s42),
+      .pool_overflow(rng_overflow_s42)
+  );
+
+  // signed and saturated time of flight
+  wire rng_negative_s42 = |(rng_slot_negative & slot_select(rng_div_slot_s42));
+  wire [TOF_W-1:0] rng_magnitude_s42 = {1'b0, rng_quotient_s42};
+  wire [TOF_W-1:0] rng_tof_s42 = rng_overflow_s42 ? (rng_negative_s42 ? RNG_TOF_MIN : RNG_TOF_MAX) :
+      (rng_negative_s42 ? ~rng_magnitude_s42 + 1'b1 : rng_magnitude_s42);
+
+  // slot control
   genvar k;
   generate
     for (k = 0; k < RNG_SLOTS; k = k + 1) begin : g_slot
-      wire div_start = rng_divide_s15 && rng_slot_s15 == k;
-      wire div_done;
-      wire [RNG_QUOT_W-1:0] div_quotient;
-      wire div_overflow;
-      wire negative = rng_slot_negative[k];
-      wire [TOF_W-1:0] magnitude = {1'b0, div_quotient};
-      wire [TOF_W-1:0] tof = div_overflow ? (negative ? RNG_TOF_MIN : RNG_TOF_MAX) :
-          (negative ? ~magnitude + 1'b1 : magnitude);
+      wire returned = rng_slot_dividing[k] && rng_div_done_s42 && rng_div_slot_s42 == k;
 
-      sfu_rng_div #(
-          .NUM_W (RNG_DIVIDEND_W),
-          .DEN_W (RNG_SPREAD_W),
-          .QUOT_W(RNG_QUOT_W)
-      ) u_div (
-          .clk(clk),
-          .rst_n(rst_n),
-          .div_start(div_start),
-          .div_numerator({rng_num_abs_s15, {TOF_FRAC_W{1'b0}}}),
-          .div_denominator(rng_den_pipe[DEN_DELAY-1]),
-          .div_done(div_done),
-          .div_quotient(div_quotient),
-          .div_overflow(div_overflow)
-      );
-
-      // slot control
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rng_slot_busy[k] <= 1'b0;
@@ -486,7 +510,7 @@ module sfu_rng #(
           if (rng_valid_s15 && rng_slot_s15 == k) begin
             rng_slot_done[k] <= !rng_divide_s15;
             rng_slot_dividing[k] <= rng_divide_s15;
-          end else if (rng_slot_dividing[k] && div_done) begin
+          end else if (returned) begin
             rng_slot_done[k] <= 1'b1;
             rng_slot_dividing[k] <= 1'b0;
           end else if (rng_out_fire && rng_out_ptr == k) begin
@@ -511,8 +535,8 @@ module sfu_rng #(
           rng_slot_status[k] <= rng_range_s15 ? rng_status_s15 : ST_OK;
           rng_slot_negative[k] <= rng_negative_s15;
           rng_slot_tof[k] <= {TOF_W{1'b0}};
-        end else if (rng_slot_dividing[k] && div_done) begin
-          rng_slot_tof[k] <= tof;
+        end else if (returned) begin
+          rng_slot_tof[k] <= rng_tof_s42;
         end
       end
     end

@@ -4,7 +4,8 @@ module sfu_rng_checker #(
     parameter CTRL_COUNT = 8,
     parameter SLOTS = 8,
     parameter SLOT_W = 3,
-    parameter CMD_SPACING = 10
+    parameter CMD_SPACING = 10,
+    parameter DIV_LATENCY = 27
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,7 +35,11 @@ module sfu_rng_checker #(
     input logic [SLOTS-1:0] rng_slot_busy,
     input logic [SLOTS-1:0] rng_slot_done,
     input logic [SLOTS-1:0] rng_slot_dividing,
-    input logic [SLOT_W-1:0] rng_out_ptr
+    input logic [SLOT_W-1:0] rng_out_ptr,
+    input logic rng_divide_s15,
+    input logic rng_div_ready_s15,
+    input logic rng_div_done_s42,
+    input logic [SLOT_W-1:0] rng_div_slot_s42
 );
 
   localparam int ORDER_DEPTH = 16;
@@ -115,6 +120,27 @@ module sfu_rng_checker #(
   a_out_slot_busy :
   assert property (@(posedge clk) disable iff (!rst_n) rng_out_valid |-> rng_slot_busy[rng_out_ptr]);
 
+  // The pool is never full when a division starts, because divisions come
+  // at least CMD_SPACING cycles apart.
+  a_pool_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_divide_s15 |-> rng_div_ready_s15);
+
+  // every division returns once, in order, to the slot that started it
+  a_pool_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_divide_s15 |-> ##DIV_LATENCY rng_div_done_s42 && rng_div_slot_s42 == $past(
+      rng_slot_s15, DIV_LATENCY
+  ));
+
+  a_pool_started :
+  assert property (@(posedge clk) disable iff (!rst_n) rng_div_done_s42 |-> $past(
+      rng_divide_s15, DIV_LATENCY
+  ));
+
+  a_pool_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rng_div_done_s42 |-> rng_slot_busy[rng_div_slot_s42] && rng_slot_dividing[rng_div_slot_s42]);
+
   // commands at most one per spacing interval
   a_cmd_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,7 +155,8 @@ bind sfu_rng sfu_rng_checker #(
     .CTRL_COUNT(CTRL_COUNT),
     .SLOTS(RNG_SLOTS),
     .SLOT_W(RNG_SLOT_W),
-    .CMD_SPACING(RNG_CMD_SPACING)
+    .CMD_SPACING(RNG_CMD_SPACING),
+    .DIV_LATENCY(RNG_DIV_LATENCY)
 ) u_rng_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -159,5 +186,9 @@ bind sfu_rng sfu_rng_checker #(
     .rng_slot_busy(rng_slot_busy),
     .rng_slot_done(rng_slot_done),
     .rng_slot_dividing(rng_slot_dividing),
-    .rng_out_ptr(rng_out_ptr)
+    .rng_out_ptr(rng_out_ptr),
+    .rng_divide_s15(rng_divide_s15),
+    .rng_div_ready_s15(rng_div_ready_s15),
+    .rng_div_done_s42(rng_div_done_s42),
+    .rng_div_slot_s42(rng_div_slot_s42)
 );

@@ -1,8 +1,8 @@
 // Tracker and predictor, a range and rate filter per controller.
 // A front stage keeps its own copy of each controller's last measurement
-// time, so we decide on reinitialization and start the rate-gain division as
-// soon as a command arrives. Commands then wait in TRK_SLOTS slots, one gain
-// divider each, and issue in order into the filter loop, which holds only
+// time, so we decide on reinitialization and queue the rate-gain division
+// for the divider pool as soon as a command arrives. Commands wait in
+// TRK_SLOTS slots and issue in order into the filter loop, which holds only
 // the multiply-adds. A command whose controller is still in the loop waits.
 
 module sfu_trk #(
@@ -112,9 +112,26 @@ module sfu_trk #(
   reg [TIME_W-1:0] trk_slot_tp[0:TRK_SLOTS-1];
   reg [TIME_W-1:0] trk_slot_dt[0:TRK_SLOTS-1];
   reg [TIME_W-1:0] trk_slot_dtp[0:TRK_SLOTS-1];
-  wire [TRK_GAIN_Q_W-1:0] trk_slot_gain[0:TRK_SLOTS-1];
+  reg [TRK_GAIN_Q_W-1:0] trk_slot_gain[0:TRK_SLOTS-1];
+  reg [TRK_SLOTS-1:0] trk_slot_pending;
+  reg [TRK_SLOTS-1:0] trk_slot_small;
   reg [TRK_SLOT_W-1:0] trk_accept_ptr;
   reg [TRK_SLOT_W-1:0] trk_issue_ptr;
+
+  // divider pool
+  reg [TRK_SLOT_W-1:0] trk_div_ptr;
+  wire trk_div_start;
+  wire trk_div_ready;
+  reg [TIME_W-1:0] trk_div_dt;
+  reg trk_div_small;
+  wire [TIME_W-1:0] trk_div_divisor;
+  wire trk_div_done;
+  wire [TRK_SLOT_W-1:0] trk_div_slot;
+  wire [TRK_GAIN_Q_W-1:0] trk_div_quotient;
+  // The quotient never overflows because beta < 2^16 <= divisor.
+  // verilator lint_off UNUSEDSIGNAL
+  wire trk_div_overflow;
+  // verilator lint_on UNUSEDSIGNAL
 
   // front stage
   reg [FRONT_STAGES:1] trk_front_valid;
@@ -301,35 +318,66 @@ module sfu_trk #(
   wire front_reinit = !trk_front_copy_valid[FRONT_STAGES] || trk_dt_nonpositive_s5 ||
       trk_margin_s5[TRK_LIMIT_W-1];
   wire front_divide = front_dispatch && trk_front_update[FRONT_STAGES] && !front_reinit;
-  wire [TIME_W-1:0] front_divisor = (trk_dt_s5[TIME_W-1:GAIN_DT_MIN_LOG2] == 0) ? GAIN_DT_MIN : trk_dt_s5;
+  wire front_small = trk_dt_s5[TIME_W-1:GAIN_DT_MIN_LOG2] == 0;
 
-  // slots and gain dividers
+  // divider pool
+  sfu_div_pool #(
+      .NUM_W(TRK_GAIN_NUM_W),
+      .DEN_W(TIME_W),
+      .QUOT_W(TRK_GAIN_Q_W),
+      .TAG_W(TRK_SLOT_W),
+      .DIVIDERS(TRK_DIVIDERS)
+  ) u_div_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pool_start(trk_div_start),
+      .pool_ready(trk_div_ready),
+      .pool_tag(trk_div_ptr),
+      .pool_numerator({
+        {(TRK_GAIN_NUM_W - TRK_GAIN_W - RATE_FRAC_W) {1'b0}}, cfg_trk_beta, {RATE_FRAC_W{1'b0}}
+      }),
+      .pool_denominator(trk_div_divisor),
+      .pool_done(trk_div_done),
+      .pool_done_tag(trk_div_slot),
+      .pool_quotient(trk_div_quotient),
+      .pool_overflow(trk_div_overflow)
+  );
+
+  // Divisions are handed to the pool in slot order. The pointer passes a
+  // slot once its front stage is done, at once when it needs no division.
+  wire [TRK_SLOTS-1:0] trk_div_select = slot_select(trk_div_ptr);
+  wire trk_div_pending = |(trk_slot_pending & trk_div_select);
+  wire trk_div_needed = |(trk_slot_dividing & trk_div_select);
+  wire trk_div_pass = trk_div_pending && (!trk_div_needed || trk_div_ready);
+  assign trk_div_start = trk_div_pending && trk_div_needed && trk_div_ready;
+
+  always @(*) begin
+    trk_div_dt = {TIME_W{1'b0}};
+    trk_div_small = 1'b0;
+    for (s = 0; s < TRK_SLOTS; s = s + 1) begin
+      if (trk_div_select[s]) begin
+        trk_div_dt = trk_slot_dt[s];
+        trk_div_small = trk_slot_small[s];
+      end
+    end
+  end
+
+  assign trk_div_divisor = trk_div_small ? GAIN_DT_MIN : trk_div_dt;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_div_ptr <= {TRK_SLOT_W{1'b0}};
+    end else if (trk_div_pass) begin
+      trk_div_ptr <= (trk_div_ptr == LAST_SLOT) ? {TRK_SLOT_W{1'b0}} : trk_div_ptr + 1'b1;
+    end
+  end
+
+  // slots
   genvar k;
   generate
     for (k = 0; k < TRK_SLOTS; k = k + 1) begin : g_slot
-      wire div_start = front_divide && front_slot == k;
-      wire div_done;
-      // verilator lint_off UNUSEDSIGNAL
-      wire div_overflow;
-      // verilator lint_on UNUSEDSIGNAL
-
-      // The quotient never overflows because beta < 2^16 <= divisor.
-      sfu_rng_div #(
-          .NUM_W (TRK_GAIN_NUM_W),
-          .DEN_W (TIME_W),
-          .QUOT_W(TRK_GAIN_Q_W)
-      ) u_gain_div (
-          .clk(clk),
-          .rst_n(rst_n),
-          .div_start(div_start),
-          .div_numerator({
-            {(TRK_GAIN_NUM_W - TRK_GAIN_W - RATE_FRAC_W) {1'b0}}, cfg_trk_beta, {RATE_FRAC_W{1'b0}}
-          }),
-          .div_denominator(front_divisor),
-          .div_done(div_done),
-          .div_quotient(trk_slot_gain[k]),
-          .div_overflow(div_overflow)
-      );
+      wire dispatched = front_dispatch && front_slot == k;
+      wire returned = trk_div_done && trk_div_slot == k;
 
       // slot control
       always @(posedge clk or negedge rst_n) begin
@@ -337,6 +385,7 @@ module sfu_trk #(
           trk_slot_busy[k] <= 1'b0;
           trk_slot_done[k] <= 1'b0;
           trk_slot_dividing[k] <= 1'b0;
+          trk_slot_pending[k] <= 1'b0;
         end else begin
           if (trk_accept && trk_accept_ptr == k) begin
             trk_slot_busy[k] <= 1'b1;
@@ -344,14 +393,20 @@ module sfu_trk #(
             trk_slot_busy[k] <= 1'b0;
           end
 
-          if (front_dispatch && front_slot == k) begin
-            trk_slot_done[k] <= !div_start;
-            trk_slot_dividing[k] <= div_start;
-          end else if (trk_slot_dividing[k] && div_done) begin
+          if (dispatched) begin
+            trk_slot_done[k] <= !front_divide;
+            trk_slot_dividing[k] <= front_divide;
+          end else if (returned) begin
             trk_slot_done[k] <= 1'b1;
             trk_slot_dividing[k] <= 1'b0;
           end else if (issue_free && trk_issue_ptr == k) begin
             trk_slot_done[k] <= 1'b0;
+          end
+
+          if (dispatched) begin
+            trk_slot_pending[k] <= 1'b1;
+          end else if (trk_div_pass && trk_div_ptr == k) begin
+            trk_slot_pending[k] <= 1'b0;
           end
         end
       end
@@ -372,10 +427,14 @@ module sfu_trk #(
         if (trk_front_valid[1] && trk_front_slot[1] == k) begin
           trk_slot_z_next[k] <= {{(RANGE_W - TOF_W) {trk_tof_s1[TOF_W-1]}}, trk_tof_s1} + 1'b1;
         end
-        if (front_dispatch && front_slot == k) begin
+        if (dispatched) begin
           trk_slot_reinit[k] <= front_reinit;
+          trk_slot_small[k] <= front_small;
           trk_slot_dt[k] <= trk_dt_s5;
           trk_slot_dtp[k] <= trk_dtp_s5;
+        end
+        if (returned) begin
+          trk_slot_gain[k] <= trk_div_quotient;
         end
       end
     end

@@ -6,7 +6,8 @@ module sfu_trk_checker #(
     parameter SLOTS = 12,
     parameter SLOT_W = 4,
     parameter COUNT_W = 5,
-    parameter RESULT_LATENCY = 15
+    parameter RESULT_LATENCY = 15,
+    parameter DIV_LATENCY = 45
 ) (
     input logic clk,
     input logic rst_n,
@@ -33,7 +34,13 @@ module sfu_trk_checker #(
     input logic [SLOT_W-1:0] trk_issue_ptr,
     input logic trk_result_valid,
     input logic [127:0] trk_result_entry,
-    input logic trk_busy
+    input logic trk_busy,
+    input logic [SLOTS-1:0] trk_slot_pending,
+    input logic [SLOT_W-1:0] trk_div_ptr,
+    input logic trk_div_start,
+    input logic trk_div_ready,
+    input logic trk_div_done,
+    input logic [SLOT_W-1:0] trk_div_slot
 );
 
   localparam logic [1:0] KIND_REPORT = 2'd2;
@@ -73,6 +80,32 @@ module sfu_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       head_done || issue_free |-> trk_slot_busy[trk_issue_ptr]);
 
+  // divisions start from a waiting slot while a divider is free
+  a_pool_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_div_start |-> trk_div_ready && trk_slot_pending[trk_div_ptr] &&
+          trk_slot_dividing[trk_div_ptr]);
+
+  // every division returns once, in order, to the slot that started it
+  a_pool_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_div_start |-> ##DIV_LATENCY trk_div_done && trk_div_slot == $past(
+      trk_div_ptr, DIV_LATENCY
+  ));
+
+  a_pool_started :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_div_done |-> $past(
+      trk_div_start, DIV_LATENCY
+  ));
+
+  a_pool_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_div_done |-> trk_slot_busy[trk_div_slot] && trk_slot_dividing[trk_div_slot] &&
+          !trk_slot_pending[trk_div_slot]);
+
+  a_done_not_dividing :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_slot_done & trk_slot_dividing) == '0);
+
   // in-flight counting
   a_write_back_counted :
   assert property (@(posedge clk) disable iff (!rst_n) loop_wb_valid |-> trk_in_flight[wb_index] != 0);
@@ -105,7 +138,8 @@ bind sfu_trk sfu_trk_checker #(
     .SLOTS(TRK_SLOTS),
     .SLOT_W(TRK_SLOT_W),
     .COUNT_W(TRK_COUNT_W),
-    .RESULT_LATENCY(TRK_STAGES + 1)
+    .RESULT_LATENCY(TRK_STAGES + 1),
+    .DIV_LATENCY(TRK_DIV_LATENCY)
 ) u_trk_checker (
     .clk(clk),
     .rst_n(rst_n),
@@ -132,5 +166,11 @@ bind sfu_trk sfu_trk_checker #(
     .trk_issue_ptr(trk_issue_ptr),
     .trk_result_valid(trk_result_valid),
     .trk_result_entry(trk_result_entry),
-    .trk_busy(trk_busy)
+    .trk_busy(trk_busy),
+    .trk_slot_pending(trk_slot_pending),
+    .trk_div_ptr(trk_div_ptr),
+    .trk_div_start(trk_div_start),
+    .trk_div_ready(trk_div_ready),
+    .trk_div_done(trk_div_done),
+    .trk_div_slot(trk_div_slot)
 );

@@ -1,0 +1,3 @@
+--timescale 1ns/1ps
+-f rtl/common.f
+dv/unit/rngtrk/sfu_div_tb.sv

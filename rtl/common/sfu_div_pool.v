@@ -1,0 +1,142 @@
+// Pool of sfu_div dividers taken in rotation.
+// Every divider has the same latency and starts go round the pool in order,
+// so results come back in start order, at most one per cycle, each with the
+// tag given at its start. A start is taken only while pool_ready is high,
+// that is while the next divider in rotation is idle. The pool forms 3d for
+// every start in a shared two-cycle adder, which the divider reads at the
+// end of its second cycle.
+
+module sfu_div_pool #(
+    parameter NUM_W = 76,
+    parameter DEN_W = 35,
+    parameter QUOT_W = 23,
+    parameter TAG_W = 3,
+    parameter DIVIDERS = 3
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire pool_start,
+    output wire pool_ready,
+    input wire [TAG_W-1:0] pool_tag,
+    input wire [NUM_W-1:0] pool_numerator,
+    input wire [DEN_W-1:0] pool_denominator,
+    output reg pool_done,
+    output reg [TAG_W-1:0] pool_done_tag,
+    output reg [QUOT_W-1:0] pool_quotient,
+    output reg pool_overflow
+);
+
+  function integer bits_for;
+    input integer value;
+    integer v;
+    begin
+      bits_for = 1;
+      for (v = value; v > 1; v = v >> 1) bits_for = bits_for + 1;
+    end
+  endfunction
+
+  localparam INDEX_W = bits_for(DIVIDERS - 1);
+  localparam integer LAST_INDEX_VALUE = DIVIDERS - 1;
+  localparam [INDEX_W-1:0] LAST_INDEX = LAST_INDEX_VALUE[INDEX_W-1:0];
+
+  reg [INDEX_W-1:0] pool_start_ptr;
+  reg [INDEX_W-1:0] pool_done_ptr;
+  reg [TAG_W-1:0] pool_tags[0:DIVIDERS-1];
+  wire [DIVIDERS-1:0] pool_busy;
+  wire [DIVIDERS-1:0] pool_finished;
+  wire [QUOT_W-1:0] pool_quotients[0:DIVIDERS-1];
+  wire [DIVIDERS-1:0] pool_overflows;
+  reg pool_next_busy;
+
+  // shared 3d adder
+  localparam TRIPLE_W = DEN_W + 2;
+  localparam CHUNK_W = (TRIPLE_W > 25) ? 24 : TRIPLE_W / 2;
+  localparam HIGH_W = TRIPLE_W - CHUNK_W;
+  reg [DEN_W-1:0] pool_divisor_s1;
+  reg [CHUNK_W:0] pool_triple_low_s2;
+  reg [HIGH_W-1:0] pool_triple_high_zero_s2;
+  reg [HIGH_W-1:0] pool_triple_high_one_s2;
+  wire [TRIPLE_W-1:0] pool_single_s1 = {2'b00, pool_divisor_s1};
+  wire [TRIPLE_W-1:0] pool_double_s1 = {1'b0, pool_divisor_s1, 1'b0};
+  wire [TRIPLE_W-1:0] pool_triple_s2 = {
+    pool_triple_low_s2[CHUNK_W] ? pool_triple_high_one_s2 : pool_triple_high_zero_s2,
+    pool_triple_low_s2[CHUNK_W-1:0]
+  };
+
+  integer i;
+
+  // rotation
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_start_ptr <= {INDEX_W{1'b0}};
+      pool_done_ptr  <= {INDEX_W{1'b0}};
+    end else begin
+      if (pool_start && pool_ready) begin
+        pool_start_ptr <= (pool_start_ptr == LAST_INDEX) ? {INDEX_W{1'b0}} : pool_start_ptr + 1'b1;
+      end
+      if (pool_done) begin
+        pool_done_ptr <= (pool_done_ptr == LAST_INDEX) ? {INDEX_W{1'b0}} : pool_done_ptr + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    pool_divisor_s1 <= pool_denominator;
+    pool_triple_low_s2 <= {1'b0, pool_single_s1[CHUNK_W-1:0]} + {1'b0, pool_double_s1[CHUNK_W-1:0]};
+    pool_triple_high_zero_s2 <= pool_single_s1[TRIPLE_W-1:CHUNK_W] + pool_double_s1[TRIPLE_W-1:CHUNK_W];
+    pool_triple_high_one_s2 <= pool_single_s1[TRIPLE_W-1:CHUNK_W] + pool_double_s1[TRIPLE_W-1:CHUNK_W] +
+        {{(HIGH_W - 1) {1'b0}}, 1'b1};
+  end
+
+  genvar k;
+  generate
+    for (k = 0; k < DIVIDERS; k = k + 1) begin : g_divider
+      wire start = pool_start && pool_ready && pool_start_ptr == k;
+
+      always @(posedge clk) begin
+        if (start) pool_tags[k] <= pool_tag;
+      end
+
+      sfu_div #(
+          .NUM_W (NUM_W),
+          .DEN_W (DEN_W),
+          .QUOT_W(QUOT_W)
+      ) u_div (
+          .clk(clk),
+          .rst_n(rst_n),
+          .div_start(start),
+          .div_numerator(pool_numerator),
+          .div_denominator(pool_denominator),
+          .div_triple_in(pool_triple_s2),
+          .div_busy(pool_busy[k]),
+          .div_done(pool_finished[k]),
+          .div_quotient(pool_quotients[k]),
+          .div_overflow(pool_overflows[k])
+      );
+    end
+  endgenerate
+
+  // The result mux is a loop over the dividers, so that no read passes the
+  // last one when DIVIDERS is not a power of two.
+  always @(*) begin
+    pool_next_busy = 1'b0;
+    pool_done = 1'b0;
+    pool_done_tag = {TAG_W{1'b0}};
+    pool_quotient = {QUOT_W{1'b0}};
+    pool_overflow = 1'b0;
+    for (i = 0; i < DIVIDERS; i = i + 1) begin
+      if (pool_start_ptr == i[INDEX_W-1:0]) begin
+        pool_next_busy = pool_busy[i];
+      end
+      if (pool_done_ptr == i[INDEX_W-1:0]) begin
+        pool_done = pool_finished[i];
+        pool_done_tag = pool_tags[i];
+        pool_quotient = pool_quotients[i];
+        pool_overflow = pool_overflows[i];
+      end
+    end
+  end
+
+  assign pool_ready = !pool_next_busy;
+
+endmodule
