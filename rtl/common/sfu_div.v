@@ -1,7 +1,7 @@
 // Radix-4 restoring divider, two quotient bits every two cycles.
 // After a start we wait two cycles for 3d, which the pool forms once for
 // all its dividers, then run STEPS steps. The first cycle of a step
-// subtracts d, 2d and 3d from the low two thirds of the shifted partial
+// subtracts d, 2d and 3d from the low 24 bits of the shifted partial
 // remainder, the second finishes the high bits and picks the digit. One
 // digit more than the quotient needs is run, so a quotient that does not
 // fit in QUOT_W bits shows up in its top bits and sets div_overflow.
@@ -36,7 +36,7 @@ module sfu_div #(
   localparam SHIFT_W = 2 * STEPS;
   localparam EXT_W = ((NUM_W > SHIFT_W + DEN_W) ? NUM_W : SHIFT_W + DEN_W) + 1;
   localparam PART_W = DEN_W + 2;
-  localparam CHUNK_W = PART_W - PART_W / 3;
+  localparam CHUNK_W = (PART_W > 30) ? 24 : PART_W - PART_W / 3;
   localparam HIGH_W = PART_W - CHUNK_W;
   localparam STEP_W = bits_for(STEPS);
   localparam integer LAST_STEP_VALUE = STEPS;

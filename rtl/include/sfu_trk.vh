@@ -21,6 +21,10 @@ localparam TRK_INDEX_W = (CTRL_COUNT > 4) ? 3 : (CTRL_COUNT > 2) ? 2 : 1;
 localparam TRK_LOOP_LAST = 9;
 localparam TRK_STAGES = 14;
 
+// The loop's products take their operands straight from wide registers, so
+// they use 8-bit digits, as the ranging products do.
+localparam TRK_PRODUCT_DIGIT_W = 8;
+
 localparam TRK_KIND_W = 2;
 localparam [TRK_KIND_W-1:0] TRK_KIND_UPDATE = 2'd0;
 localparam [TRK_KIND_W-1:0] TRK_KIND_PREDICT = 2'd1;
@@ -29,5 +33,5 @@ localparam [TRK_KIND_W-1:0] TRK_KIND_REPORT = 2'd2;
 // The tracker can take commands back to back after a stall, so divisions
 // queue for the pool, which keeps up with one every TRK_DIV_SPACING cycles.
 localparam TRK_DIV_SPACING = 10;
-localparam TRK_DIV_LATENCY = 2 * (TRK_GAIN_Q_W / 2 + 1) + 3;
+localparam TRK_DIV_LATENCY = 2 * (TRK_GAIN_Q_W / 2 + 1) + 4;
 localparam TRK_DIVIDERS = (TRK_DIV_LATENCY + TRK_DIV_SPACING - 1) / TRK_DIV_SPACING;

@@ -147,12 +147,15 @@ module sfu_rng #(
   reg [DRIFT2_W-1:0] rng_drift2_s6;
   reg [DRIFT2_W-1:0] rng_drift2_s7;
   reg [DRIFT2_W-1:0] rng_drift2_s8;
-  reg [DRIFT2_W-1:0] rng_drift2_s9;
+  // The drift and the spread come in one copy per digit of the other operand
+  // of the third product, because a single register missed the clock behind
+  // that fan-out. The attribute keeps synthesis from merging the copies.
+  (* keep *) reg [RNG_DRIFT_COPIES*DRIFT2_W-1:0] rng_drift2_s9;
   reg [INTERVAL_DELAY-1:0] rng_interval_err_pipe;
 
   wire [RNG_SUM_W-1:0] rng_sum_a_s7;
   wire [RNG_SUM_W-1:0] rng_sum_b_s7;
-  wire [RNG_SPREAD_W-1:0] rng_spread_s9;
+  wire [RNG_DRIFT_COPIES*RNG_SPREAD_W-1:0] rng_spread_s9;
   wire [RNG_SPREAD_W-1:0] rng_den_s9;
   wire [RNG_NUM_W-1:0] rng_ab_s9;
   wire [RNG_NUM_W-1:0] rng_cd_s9;
@@ -168,10 +171,10 @@ module sfu_rng #(
   // verilator lint_off UNUSEDSIGNAL
   wire rng_div_ready_s15;
   // verilator lint_on UNUSEDSIGNAL
-  wire rng_div_done_s42;
-  wire [RNG_SLOT_W-1:0] rng_div_slot_s42;
-  wire [RNG_QUOT_W-1:0] rng_quotient_s42;
-  wire rng_overflow_s42;
+  wire rng_div_done_s43;
+  wire [RNG_SLOT_W-1:0] rng_div_slot_s43;
+  wire [RNG_QUOT_W-1:0] rng_quotient_s43;
+  wire rng_overflow_s43;
 
   wire rng_accept = host_cmd_valid && rng_cmd_ready;
   wire rng_out_fire = rng_out_valid && trk_in_ready;
@@ -345,7 +348,7 @@ module sfu_rng #(
     rng_drift2_s6 <= rng_drift2_s5;
     rng_drift2_s7 <= rng_drift2_s6;
     rng_drift2_s8 <= rng_drift2_s7;
-    rng_drift2_s9 <= rng_drift2_s8;
+    rng_drift2_s9 <= {RNG_DRIFT_COPIES{rng_drift2_s8}};
     rng_interval_err_pipe <= {rng_interval_err_pipe[INTERVAL_DELAY-2:0], rng_interval_err_s5};
   end
 
@@ -372,7 +375,8 @@ module sfu_rng #(
 
   // spread Ra + Da - Rb - Db and denominator
   sfu_rng_add #(
-      .WIDTH(RNG_SPREAD_W)
+      .WIDTH (RNG_SPREAD_W),
+      .COPIES(RNG_DRIFT_COPIES)
   ) u_spread (
       .clk(clk),
       .add_a({1'b0, rng_sum_a_s7}),
@@ -433,10 +437,18 @@ module sfu_rng #(
       .A_W(RNG_DRIFT_W),
       .B_W(RNG_SPREAD_W),
       .ADDENDS(2),
-      .WIDTH(RNG_NUM_W)
+      .WIDTH(RNG_NUM_W),
+      .COPIES(RNG_DRIFT_COPIES)
   ) u_numerator (
       .clk(clk),
-      .mac_a({rng_drift2_s9, {RNG_DRIFT_SHIFT{1'b0}}}),
+      .mac_a({
+        rng_drift2_s9[2*DRIFT2_W+:DRIFT2_W],
+        {RNG_DRIFT_SHIFT{1'b0}},
+        rng_drift2_s9[DRIFT2_W+:DRIFT2_W],
+        {RNG_DRIFT_SHIFT{1'b0}},
+        rng_drift2_s9[0+:DRIFT2_W],
+        {RNG_DRIFT_SHIFT{1'b0}}
+      }),
       .mac_b(rng_spread_s9),
       .mac_addends({~rng_cd_s9, rng_ab_s9}),
       .mac_carry_in(1'b1),
@@ -477,23 +489,23 @@ module sfu_rng #(
       .pool_tag(rng_slot_s15),
       .pool_numerator({rng_num_abs_s15, {TOF_FRAC_W{1'b0}}}),
       .pool_denominator(rng_den_pipe[DEN_DELAY-1]),
-      .pool_done(rng_div_done_s42),
-      .pool_done_tag(rng_div_slot_s42),
-      .pool_quotient(rng_quotient_s42),
-      .pool_overflow(rng_overflow_s42)
+      .pool_done(rng_div_done_s43),
+      .pool_done_tag(rng_div_slot_s43),
+      .pool_quotient(rng_quotient_s43),
+      .pool_overflow(rng_overflow_s43)
   );
 
   // signed and saturated time of flight
-  wire rng_negative_s42 = |(rng_slot_negative & slot_select(rng_div_slot_s42));
-  wire [TOF_W-1:0] rng_magnitude_s42 = {1'b0, rng_quotient_s42};
-  wire [TOF_W-1:0] rng_tof_s42 = rng_overflow_s42 ? (rng_negative_s42 ? RNG_TOF_MIN : RNG_TOF_MAX) :
-      (rng_negative_s42 ? ~rng_magnitude_s42 + 1'b1 : rng_magnitude_s42);
+  wire rng_negative_s43 = |(rng_slot_negative & slot_select(rng_div_slot_s43));
+  wire [TOF_W-1:0] rng_magnitude_s43 = {1'b0, rng_quotient_s43};
+  wire [TOF_W-1:0] rng_tof_s43 = rng_overflow_s43 ? (rng_negative_s43 ? RNG_TOF_MIN : RNG_TOF_MAX) :
+      (rng_negative_s43 ? ~rng_magnitude_s43 + 1'b1 : rng_magnitude_s43);
 
   // slot control
   genvar k;
   generate
     for (k = 0; k < RNG_SLOTS; k = k + 1) begin : g_slot
-      wire returned = rng_slot_dividing[k] && rng_div_done_s42 && rng_div_slot_s42 == k;
+      wire returned = rng_slot_dividing[k] && rng_div_done_s43 && rng_div_slot_s43 == k;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -536,7 +548,7 @@ module sfu_rng #(
           rng_slot_negative[k] <= rng_negative_s15;
           rng_slot_tof[k] <= {TOF_W{1'b0}};
         end else if (returned) begin
-          rng_slot_tof[k] <= rng_tof_s42;
+          rng_slot_tof[k] <= rng_tof_s43;
         end
       end
     end

@@ -1,4 +1,4 @@
-// Two-stage carry-select adder, 24-bit chunks
+// Two-stage carry-select adder, 16-bit chunks
 // The first stage adds every chunk for both carry-ins and the second picks
 // the chunk results in order, so no carry chain is longer than one chunk.
 
@@ -13,7 +13,7 @@ module sfu_rng_add #(
     output wire [COPIES*WIDTH-1:0] add_sum
 );
 
-  localparam CHUNK_W = 24;
+  localparam CHUNK_W = 16;
   localparam CHUNKS = (WIDTH + CHUNK_W - 1) / CHUNK_W;
 
   // The carry out of the top chunk is dropped, the sum is modulo 2^WIDTH.

@@ -38,8 +38,8 @@ module sfu_rng_checker #(
     input logic [SLOT_W-1:0] rng_out_ptr,
     input logic rng_divide_s15,
     input logic rng_div_ready_s15,
-    input logic rng_div_done_s42,
-    input logic [SLOT_W-1:0] rng_div_slot_s42
+    input logic rng_div_done_s43,
+    input logic [SLOT_W-1:0] rng_div_slot_s43
 );
 
   localparam int ORDER_DEPTH = 16;
@@ -128,18 +128,18 @@ module sfu_rng_checker #(
   // every division returns once, in order, to the slot that started it
   a_pool_return :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rng_divide_s15 |-> ##DIV_LATENCY rng_div_done_s42 && rng_div_slot_s42 == $past(
+      rng_divide_s15 |-> ##DIV_LATENCY rng_div_done_s43 && rng_div_slot_s43 == $past(
       rng_slot_s15, DIV_LATENCY
   ));
 
   a_pool_started :
-  assert property (@(posedge clk) disable iff (!rst_n) rng_div_done_s42 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rng_div_done_s43 |-> $past(
       rng_divide_s15, DIV_LATENCY
   ));
 
   a_pool_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rng_div_done_s42 |-> rng_slot_busy[rng_div_slot_s42] && rng_slot_dividing[rng_div_slot_s42]);
+      rng_div_done_s43 |-> rng_slot_busy[rng_div_slot_s43] && rng_slot_dividing[rng_div_slot_s43]);
 
   // commands at most one per spacing interval
   a_cmd_spacing :
@@ -189,6 +189,6 @@ bind sfu_rng sfu_rng_checker #(
     .rng_out_ptr(rng_out_ptr),
     .rng_divide_s15(rng_divide_s15),
     .rng_div_ready_s15(rng_div_ready_s15),
-    .rng_div_done_s42(rng_div_done_s42),
-    .rng_div_slot_s42(rng_div_slot_s42)
+    .rng_div_done_s43(rng_div_done_s43),
+    .rng_div_slot_s43(rng_div_slot_s43)
 );

@@ -10,14 +10,15 @@ module sfu_rng_mac #(
     parameter ADDENDS = 1,
     parameter WIDTH = 64,
     parameter DIGIT_W = 12,
-    parameter COPIES = 1
+    parameter COPIES = 1,
+    parameter SUM_COPIES = 1
 ) (
     input wire clk,
     input wire [COPIES*A_W-1:0] mac_a,
     input wire [COPIES*B_W-1:0] mac_b,
     input wire [ADDENDS*WIDTH-1:0] mac_addends,
     input wire mac_carry_in,
-    output wire [WIDTH-1:0] mac_result
+    output wire [SUM_COPIES*WIDTH-1:0] mac_result
 );
 
   // A 17 x 17 digit product missed the clock at the slow corner behind the
@@ -181,7 +182,8 @@ module sfu_rng_mac #(
 
   // final add
   sfu_rng_add #(
-      .WIDTH(WIDTH)
+      .WIDTH (WIDTH),
+      .COPIES(SUM_COPIES)
   ) u_add (
       .clk(clk),
       .add_a(mac_sum_s2),

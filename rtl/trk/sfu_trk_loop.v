@@ -83,26 +83,45 @@ module sfu_trk_loop #(
   reg [RANGE_W-1:0] loop_r_s[1:TRK_STAGES];
   reg [RATE_W-1:0] loop_v_s[1:TRK_STAGES];
   reg [TIME_W-1:0] loop_dtp_s[1:TRK_STAGES];
-  reg [TRK_GAIN_Q_W-1:0] loop_gain_s[1:5];
-  reg [TRK_GAIN_W-1:0] loop_alpha_s[1:5];
+  reg [TRK_GAIN_Q_W-1:0] loop_gain_s[1:4];
+  reg [TRK_GAIN_W-1:0] loop_alpha_s[1:4];
   reg [TIME_W-1:0] loop_dt_s1;
+
+  // Three copies of every product operand, each serving a third of the
+  // digit products, because a single register missed the clock behind that
+  // fan-out. The attribute keeps synthesis from merging the copies, and v
+  // is stored inverted for the innovation.
+  (* keep *) reg [3*RATE_W-1:0] loop_v_inv_s1;
+  (* keep *) reg [3*TIME_W-1:0] loop_dt_copy_s1;
+  (* keep *) reg [3*TRK_GAIN_W-1:0] loop_alpha_copy_s5;
+  (* keep *) reg [3*TRK_GAIN_Q_W-1:0] loop_gain_copy_s5;
+  (* keep *) reg [3*RATE_W-1:0] loop_v_copy_s10;
+  (* keep *) reg [3*TIME_W-1:0] loop_dtp_copy_s10;
   reg [RANGE_W-1:0] loop_z_next_s1;
   reg [TIME_W-1:0] loop_t_s1;
 
   wire [TIME_W-1:0] loop_pred_dtp_s3;
-  // the low 32 bits of the innovation sum are the fraction that is floored
+  // The low 32 bits of the innovation sum are the fraction that is floored.
+  // Five copies of the sum split the fan-out of e over the next two products.
   // verilator lint_off UNUSEDSIGNAL
-  wire [TRK_E_SUM_W-1:0] loop_e_sum_s5;
+  wire [5*TRK_E_SUM_W-1:0] loop_e_sum_s5;
   // verilator lint_on UNUSEDSIGNAL
   wire [TRK_R_SUM_W-1:0] loop_r_sum_s9;
   wire [TRK_V_SUM_W-1:0] loop_v_sum_s9;
   wire [TRK_P_SUM_W-1:0] loop_p_sum_s14;
-  wire [TRK_ERROR_W-1:0] loop_e_s5 = loop_e_sum_s5[TRK_E_SUM_W-1:RANGE_W];
+  wire [TRK_ERROR_W-1:0] loop_e_s5[0:4];
   wire [RANGE_W-1:0] loop_z_s5 = {{(RANGE_W - TOF_W) {loop_tof_s[5][TOF_W-1]}}, loop_tof_s[5]};
   wire [RANGE_W-1:0] loop_z_s9 = {{(RANGE_W - TOF_W) {loop_tof_s[9][TOF_W-1]}}, loop_tof_s[9]};
 
   integer s;
   integer c;
+
+  genvar e;
+  generate
+    for (e = 0; e < 5; e = e + 1) begin : g_error_copy
+      assign loop_e_s5[e] = loop_e_sum_s5[e*TRK_E_SUM_W+RANGE_W+:TRK_ERROR_W];
+    end
+  endgenerate
 
   // stage valids
   always @(posedge clk or negedge rst_n) begin
@@ -129,6 +148,8 @@ module sfu_trk_loop #(
     loop_gain_s[1] <= loop_gain;
     loop_alpha_s[1] <= loop_alpha;
     loop_dt_s1 <= loop_dt;
+    loop_v_inv_s1 <= ~{3{loop_state_v}};
+    loop_dt_copy_s1 <= {3{loop_dt}};
     loop_z_next_s1 <= loop_z_next;
     loop_t_s1 <= loop_state_t;
 
@@ -145,10 +166,12 @@ module sfu_trk_loop #(
       loop_v_s[s] <= loop_v_s[s-1];
       loop_dtp_s[s] <= loop_dtp_s[s-1];
     end
-    for (s = 2; s <= 5; s = s + 1) begin
+    for (s = 2; s <= 4; s = s + 1) begin
       loop_gain_s[s]  <= loop_gain_s[s-1];
       loop_alpha_s[s] <= loop_alpha_s[s-1];
     end
+    loop_alpha_copy_s5 <= {3{loop_alpha_s[4]}};
+    loop_gain_copy_s5  <= {3{loop_gain_s[4]}};
 
     // a prediction uses its own time since the last update
     if (loop_kind_s[3] == TRK_KIND_PREDICT) begin
@@ -156,9 +179,12 @@ module sfu_trk_loop #(
     end
 
     // range and rate leaving the loop
+    loop_v_copy_s10   <= {3{loop_v_s[TRK_LOOP_LAST]}};
+    loop_dtp_copy_s10 <= {3{loop_dtp_s[TRK_LOOP_LAST]}};
     if (loop_kind_s[TRK_LOOP_LAST] == TRK_KIND_UPDATE) begin
       loop_r_s[TAIL_FIRST] <= loop_wb_r;
       loop_v_s[TAIL_FIRST] <= loop_wb_v;
+      loop_v_copy_s10 <= {3{loop_wb_v}};
     end
   end
 
@@ -180,11 +206,14 @@ module sfu_trk_loop #(
       .A_W(RATE_W),
       .B_W(TIME_W),
       .ADDENDS(3),
-      .WIDTH(TRK_E_SUM_W)
+      .WIDTH(TRK_E_SUM_W),
+      .DIGIT_W(TRK_PRODUCT_DIGIT_W),
+      .COPIES(3),
+      .SUM_COPIES(5)
   ) u_error (
       .clk(clk),
-      .mac_a(~loop_v_s[1]),
-      .mac_b(loop_dt_s1),
+      .mac_a(loop_v_inv_s1),
+      .mac_b(loop_dt_copy_s1),
       .mac_addends({
         {{(TRK_E_SUM_W - TIME_W) {loop_dt_s1[TIME_W-1]}}, loop_dt_s1},
         {{(TRK_E_SUM_W - 2 * RANGE_W) {~loop_r_s[1][RANGE_W-1]}}, ~loop_r_s[1], {RANGE_W{1'b1}}},
@@ -199,11 +228,20 @@ module sfu_trk_loop #(
       .A_W(TRK_GAIN_W + 1),
       .B_W(TRK_ERROR_W),
       .ADDENDS(1),
-      .WIDTH(TRK_R_SUM_W)
+      .WIDTH(TRK_R_SUM_W),
+      .DIGIT_W(TRK_PRODUCT_DIGIT_W),
+      .COPIES(3)
   ) u_range (
       .clk(clk),
-      .mac_a({1'b1, loop_alpha_s[5]}),
-      .mac_b(loop_e_s5),
+      .mac_a({
+        1'b1,
+        loop_alpha_copy_s5[2*TRK_GAIN_W+:TRK_GAIN_W],
+        1'b1,
+        loop_alpha_copy_s5[TRK_GAIN_W+:TRK_GAIN_W],
+        1'b1,
+        loop_alpha_copy_s5[0+:TRK_GAIN_W]
+      }),
+      .mac_b({loop_e_s5[1], loop_e_s5[1], loop_e_s5[0]}),
       .mac_addends({
         {(TRK_R_SUM_W - RANGE_W - TRK_GAIN_W) {loop_z_s5[RANGE_W-1]}}, loop_z_s5, {TRK_GAIN_W{1'b0}}
       }),
@@ -216,11 +254,20 @@ module sfu_trk_loop #(
       .A_W(TRK_GAIN_Q_W + 1),
       .B_W(TRK_ERROR_W),
       .ADDENDS(1),
-      .WIDTH(TRK_V_SUM_W)
+      .WIDTH(TRK_V_SUM_W),
+      .DIGIT_W(TRK_PRODUCT_DIGIT_W),
+      .COPIES(3)
   ) u_rate (
       .clk(clk),
-      .mac_a({1'b0, loop_gain_s[5]}),
-      .mac_b(loop_e_s5),
+      .mac_a({
+        1'b0,
+        loop_gain_copy_s5[2*TRK_GAIN_Q_W+:TRK_GAIN_Q_W],
+        1'b0,
+        loop_gain_copy_s5[TRK_GAIN_Q_W+:TRK_GAIN_Q_W],
+        1'b0,
+        loop_gain_copy_s5[0+:TRK_GAIN_Q_W]
+      }),
+      .mac_b({loop_e_s5[4], loop_e_s5[3], loop_e_s5[2]}),
       .mac_addends({{(TRK_V_SUM_W - RATE_W - 24) {loop_v_s[5][RATE_W-1]}}, loop_v_s[5], 24'd0}),
       .mac_carry_in(1'b0),
       .mac_result(loop_v_sum_s9)
@@ -258,11 +305,13 @@ module sfu_trk_loop #(
       .A_W(RATE_W),
       .B_W(TIME_W),
       .ADDENDS(1),
-      .WIDTH(TRK_P_SUM_W)
+      .WIDTH(TRK_P_SUM_W),
+      .DIGIT_W(TRK_PRODUCT_DIGIT_W),
+      .COPIES(3)
   ) u_predict (
       .clk(clk),
-      .mac_a(loop_v_s[TAIL_FIRST]),
-      .mac_b(loop_dtp_s[TAIL_FIRST]),
+      .mac_a(loop_v_copy_s10),
+      .mac_b(loop_dtp_copy_s10),
       .mac_addends({
         {(TRK_P_SUM_W - 2 * RANGE_W) {loop_r_s[TAIL_FIRST][RANGE_W-1]}},
         loop_r_s[TAIL_FIRST],
