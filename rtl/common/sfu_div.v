@@ -23,22 +23,13 @@ module sfu_div #(
     output reg div_overflow
 );
 
-  function integer bits_for;
-    input integer value;
-    integer v;
-    begin
-      bits_for = 1;
-      for (v = value; v > 1; v = v >> 1) bits_for = bits_for + 1;
-    end
-  endfunction
-
   localparam STEPS = QUOT_W / 2 + 1;
   localparam SHIFT_W = 2 * STEPS;
   localparam EXT_W = ((NUM_W > SHIFT_W + DEN_W) ? NUM_W : SHIFT_W + DEN_W) + 1;
   localparam PART_W = DEN_W + 2;
   localparam CHUNK_W = (PART_W > 30) ? 24 : PART_W - PART_W / 3;
   localparam HIGH_W = PART_W - CHUNK_W;
-  localparam STEP_W = bits_for(STEPS);
+  localparam STEP_W = (STEPS < 8) ? 3 : (STEPS < 16) ? 4 : (STEPS < 32) ? 5 : (STEPS < 64) ? 6 : 7;
   localparam integer LAST_STEP_VALUE = STEPS;
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_VALUE[STEP_W-1:0];
 

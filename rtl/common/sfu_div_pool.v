@@ -26,16 +26,7 @@ module sfu_div_pool #(
     output reg pool_overflow
 );
 
-  function integer bits_for;
-    input integer value;
-    integer v;
-    begin
-      bits_for = 1;
-      for (v = value; v > 1; v = v >> 1) bits_for = bits_for + 1;
-    end
-  endfunction
-
-  localparam INDEX_W = bits_for(DIVIDERS - 1);
+  localparam INDEX_W = (DIVIDERS <= 2) ? 1 : (DIVIDERS <= 4) ? 2 : (DIVIDERS <= 8) ? 3 : 4;
   localparam integer LAST_INDEX_VALUE = DIVIDERS - 1;
   localparam [INDEX_W-1:0] LAST_INDEX = LAST_INDEX_VALUE[INDEX_W-1:0];
   localparam TRIPLE_W = DEN_W + 2;
