@@ -10,53 +10,95 @@ module sfu_rng #(
     parameter FFT_N = 1024,
     parameter CTRL_COUNT = 8
 ) (
-    input wire clk,
-    input wire rst_n,
+    clk,
+    rst_n,
 
     // host command stream
-    input wire host_cmd_valid,
-    output wire rng_cmd_ready,
-    input wire host_cmd_type,
-    input wire [2:0] host_cmd_ctrl,
-    input wire [CTRL_COUNT-1:0] host_cmd_mask,
-    input wire [7:0] host_cmd_poll_tag,
-    input wire [7:0] host_cmd_reply_tag,
-    input wire [7:0] host_cmd_final_tag,
-    input wire [39:0] host_cmd_rx1,
-    input wire [39:0] host_cmd_tx2,
-    input wire [39:0] host_cmd_rx3,
-    input wire [39:0] host_cmd_tp,
+    host_cmd_valid,
+    rng_cmd_ready,
+    host_cmd_type,
+    host_cmd_ctrl,
+    host_cmd_mask,
+    host_cmd_poll_tag,
+    host_cmd_reply_tag,
+    host_cmd_final_tag,
+    host_cmd_rx1,
+    host_cmd_tx2,
+    host_cmd_rx3,
+    host_cmd_tp,
 
     // timestamp lookup
-    output wire rng_lookup_valid,
-    output wire [7:0] rng_lookup_tx1_tag,
-    output wire [7:0] rng_lookup_rx2_tag,
-    output wire [7:0] rng_lookup_tx3_tag,
-    input wire [39:0] tsu_lookup_tx1_time,
-    input wire tsu_lookup_tx1_hit,
-    input wire [39:0] tsu_lookup_rx2_time,
-    input wire [15:0] tsu_lookup_rx2_drift2,
-    input wire tsu_lookup_rx2_hit,
-    input wire [39:0] tsu_lookup_tx3_time,
-    input wire tsu_lookup_tx3_hit,
+    rng_lookup_valid,
+    rng_lookup_tx1_tag,
+    rng_lookup_rx2_tag,
+    rng_lookup_tx3_tag,
+    tsu_lookup_tx1_time,
+    tsu_lookup_tx1_hit,
+    tsu_lookup_rx2_time,
+    tsu_lookup_rx2_drift2,
+    tsu_lookup_rx2_hit,
+    tsu_lookup_tx3_time,
+    tsu_lookup_tx3_hit,
 
     // to the tracker
-    output wire rng_out_valid,
-    input wire trk_in_ready,
-    output wire rng_out_type,
-    output wire [3:0] rng_out_status,
-    output wire [2:0] rng_out_ctrl,
-    output wire [CTRL_COUNT-1:0] rng_out_mask,
-    output wire [7:0] rng_out_tag,
-    output wire [23:0] rng_out_tof,
-    output wire [39:0] rng_out_tk,
-    output wire [39:0] rng_out_tp
+    rng_out_valid,
+    trk_in_ready,
+    rng_out_type,
+    rng_out_status,
+    rng_out_ctrl,
+    rng_out_mask,
+    rng_out_tag,
+    rng_out_tof,
+    rng_out_tk,
+    rng_out_tp
 );
 
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
   // verilator lint_on UNUSEDPARAM
   `include "sfu_rng.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // host command stream
+  input wire host_cmd_valid;
+  output wire rng_cmd_ready;
+  input wire host_cmd_type;
+  input wire [CTRL_ID_W-1:0] host_cmd_ctrl;
+  input wire [CTRL_COUNT-1:0] host_cmd_mask;
+  input wire [TAG_W-1:0] host_cmd_poll_tag;
+  input wire [TAG_W-1:0] host_cmd_reply_tag;
+  input wire [TAG_W-1:0] host_cmd_final_tag;
+  input wire [TIME_W-1:0] host_cmd_rx1;
+  input wire [TIME_W-1:0] host_cmd_tx2;
+  input wire [TIME_W-1:0] host_cmd_rx3;
+  input wire [TIME_W-1:0] host_cmd_tp;
+
+  // timestamp lookup
+  output wire rng_lookup_valid;
+  output wire [TAG_W-1:0] rng_lookup_tx1_tag;
+  output wire [TAG_W-1:0] rng_lookup_rx2_tag;
+  output wire [TAG_W-1:0] rng_lookup_tx3_tag;
+  input wire [TIME_W-1:0] tsu_lookup_tx1_time;
+  input wire tsu_lookup_tx1_hit;
+  input wire [TIME_W-1:0] tsu_lookup_rx2_time;
+  input wire [DRIFT2_W-1:0] tsu_lookup_rx2_drift2;
+  input wire tsu_lookup_rx2_hit;
+  input wire [TIME_W-1:0] tsu_lookup_tx3_time;
+  input wire tsu_lookup_tx3_hit;
+
+  // to the tracker
+  output wire rng_out_valid;
+  input wire trk_in_ready;
+  output wire rng_out_type;
+  output wire [RES_STATUS_W-1:0] rng_out_status;
+  output wire [CTRL_ID_W-1:0] rng_out_ctrl;
+  output wire [CTRL_COUNT-1:0] rng_out_mask;
+  output wire [TAG_W-1:0] rng_out_tag;
+  output wire [TOF_W-1:0] rng_out_tof;
+  output wire [TIME_W-1:0] rng_out_tk;
+  output wire [TIME_W-1:0] rng_out_tp;
 
   localparam integer LAST_SLOT_INDEX = RNG_SLOTS - 1;
   localparam [RNG_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[RNG_SLOT_W-1:0];
@@ -294,10 +336,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_ra (
       .clk(clk),
-      .add_a(rng_rx2_s3),
-      .add_b(~rng_tx1_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_ra_copy_s5, rng_ra_s5})
+      .rng_add_a(rng_rx2_s3),
+      .rng_add_b(~rng_tx1_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_ra_copy_s5, rng_ra_s5})
   );
 
   sfu_rng_add #(
@@ -305,10 +347,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_da (
       .clk(clk),
-      .add_a(rng_tx3_s3),
-      .add_b(~rng_rx2_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_da_copy_s5, rng_da_s5})
+      .rng_add_a(rng_tx3_s3),
+      .rng_add_b(~rng_rx2_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_da_copy_s5, rng_da_s5})
   );
 
   sfu_rng_add #(
@@ -316,10 +358,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_rb (
       .clk(clk),
-      .add_a(rng_rx3_s3),
-      .add_b(~rng_tx2_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_rb_copy_s5, rng_rb_s5})
+      .rng_add_a(rng_rx3_s3),
+      .rng_add_b(~rng_tx2_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_rb_copy_s5, rng_rb_s5})
   );
 
   sfu_rng_add #(
@@ -327,10 +369,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_db (
       .clk(clk),
-      .add_a(rng_tx2_s3),
-      .add_b(~rng_rx1_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_db_copy_s5, rng_db_s5})
+      .rng_add_a(rng_tx2_s3),
+      .rng_add_b(~rng_rx1_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_db_copy_s5, rng_db_s5})
   );
 
   // An interval is valid only when its upper bits are all zero, which
@@ -357,20 +399,20 @@ module sfu_rng #(
       .WIDTH(RNG_SUM_W)
   ) u_sum_a (
       .clk(clk),
-      .add_a({2'b00, rng_ra_s5[INTERVAL_W-1:0]}),
-      .add_b({2'b00, rng_da_s5[INTERVAL_W-1:0]}),
-      .add_carry_in(1'b0),
-      .add_sum(rng_sum_a_s7)
+      .rng_add_a({2'b00, rng_ra_s5[INTERVAL_W-1:0]}),
+      .rng_add_b({2'b00, rng_da_s5[INTERVAL_W-1:0]}),
+      .rng_add_carry_in(1'b0),
+      .rng_add_sum(rng_sum_a_s7)
   );
 
   sfu_rng_add #(
       .WIDTH(RNG_SUM_W)
   ) u_sum_b (
       .clk(clk),
-      .add_a({2'b00, rng_rb_s5[INTERVAL_W-1:0]}),
-      .add_b({2'b00, rng_db_s5[INTERVAL_W-1:0]}),
-      .add_carry_in(1'b0),
-      .add_sum(rng_sum_b_s7)
+      .rng_add_a({2'b00, rng_rb_s5[INTERVAL_W-1:0]}),
+      .rng_add_b({2'b00, rng_db_s5[INTERVAL_W-1:0]}),
+      .rng_add_carry_in(1'b0),
+      .rng_add_sum(rng_sum_b_s7)
   );
 
   // spread Ra + Da - Rb - Db and denominator
@@ -379,20 +421,20 @@ module sfu_rng #(
       .COPIES(RNG_DRIFT_COPIES)
   ) u_spread (
       .clk(clk),
-      .add_a({1'b0, rng_sum_a_s7}),
-      .add_b(~{1'b0, rng_sum_b_s7}),
-      .add_carry_in(1'b1),
-      .add_sum(rng_spread_s9)
+      .rng_add_a({1'b0, rng_sum_a_s7}),
+      .rng_add_b(~{1'b0, rng_sum_b_s7}),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum(rng_spread_s9)
   );
 
   sfu_rng_add #(
       .WIDTH(RNG_SPREAD_W)
   ) u_den (
       .clk(clk),
-      .add_a({1'b0, rng_sum_a_s7}),
-      .add_b({1'b0, rng_sum_b_s7}),
-      .add_carry_in(1'b0),
-      .add_sum(rng_den_s9)
+      .rng_add_a({1'b0, rng_sum_a_s7}),
+      .rng_add_b({1'b0, rng_sum_b_s7}),
+      .rng_add_carry_in(1'b0),
+      .rng_add_sum(rng_den_s9)
   );
 
   // The intervals come straight from the adder registers, whose fan-out
@@ -408,11 +450,11 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES - 1)
   ) u_product_ab (
       .clk(clk),
-      .mac_a({1'b0, rng_ra_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_ra_copy_s5[0+:INTERVAL_W]}),
-      .mac_b({1'b0, rng_rb_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_rb_copy_s5[0+:INTERVAL_W]}),
-      .mac_addends({RNG_NUM_W{1'b0}}),
-      .mac_carry_in(1'b0),
-      .mac_result(rng_ab_s9)
+      .rng_mac_a({1'b0, rng_ra_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_ra_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_b({1'b0, rng_rb_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_rb_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_addends({RNG_NUM_W{1'b0}}),
+      .rng_mac_carry_in(1'b0),
+      .rng_mac_result(rng_ab_s9)
   );
 
   sfu_rng_mac #(
@@ -424,11 +466,11 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES - 1)
   ) u_product_cd (
       .clk(clk),
-      .mac_a({1'b0, rng_da_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_da_copy_s5[0+:INTERVAL_W]}),
-      .mac_b({1'b0, rng_db_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_db_copy_s5[0+:INTERVAL_W]}),
-      .mac_addends({RNG_NUM_W{1'b0}}),
-      .mac_carry_in(1'b0),
-      .mac_result(rng_cd_s9)
+      .rng_mac_a({1'b0, rng_da_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_da_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_b({1'b0, rng_db_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_db_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_addends({RNG_NUM_W{1'b0}}),
+      .rng_mac_carry_in(1'b0),
+      .rng_mac_result(rng_cd_s9)
   );
 
   // Num = Ra*Rb - Da*Db + D2*(N*32)*spread, the power-of-two factor N*32
@@ -441,7 +483,7 @@ module sfu_rng #(
       .COPIES(RNG_DRIFT_COPIES)
   ) u_numerator (
       .clk(clk),
-      .mac_a({
+      .rng_mac_a({
         rng_drift2_s9[2*DRIFT2_W+:DRIFT2_W],
         {RNG_DRIFT_SHIFT{1'b0}},
         rng_drift2_s9[DRIFT2_W+:DRIFT2_W],
@@ -449,10 +491,10 @@ module sfu_rng #(
         rng_drift2_s9[0+:DRIFT2_W],
         {RNG_DRIFT_SHIFT{1'b0}}
       }),
-      .mac_b(rng_spread_s9),
-      .mac_addends({~rng_cd_s9, rng_ab_s9}),
-      .mac_carry_in(1'b1),
-      .mac_result(rng_num_s13)
+      .rng_mac_b(rng_spread_s9),
+      .rng_mac_addends({~rng_cd_s9, rng_ab_s9}),
+      .rng_mac_carry_in(1'b1),
+      .rng_mac_result(rng_num_s13)
   );
 
   // magnitude
@@ -460,10 +502,10 @@ module sfu_rng #(
       .WIDTH(RNG_NUM_W)
   ) u_magnitude (
       .clk(clk),
-      .add_a(rng_num_s13 ^ {RNG_NUM_W{rng_num_s13[RNG_NUM_W-1]}}),
-      .add_b({RNG_NUM_W{1'b0}}),
-      .add_carry_in(rng_num_s13[RNG_NUM_W-1]),
-      .add_sum(rng_num_abs_s15)
+      .rng_add_a(rng_num_s13 ^ {RNG_NUM_W{rng_num_s13[RNG_NUM_W-1]}}),
+      .rng_add_b({RNG_NUM_W{1'b0}}),
+      .rng_add_carry_in(rng_num_s13[RNG_NUM_W-1]),
+      .rng_add_sum(rng_num_abs_s15)
   );
 
   integer d;
@@ -505,7 +547,7 @@ module sfu_rng #(
   genvar k;
   generate
     for (k = 0; k < RNG_SLOTS; k = k + 1) begin : g_slot
-      wire returned = rng_slot_dividing[k] && rng_div_done_s43 && rng_div_slot_s43 == k;
+      wire rng_slot_returned_s43 = rng_slot_dividing[k] && rng_div_done_s43 && rng_div_slot_s43 == k;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -522,7 +564,7 @@ module sfu_rng #(
           if (rng_valid_s15 && rng_slot_s15 == k) begin
             rng_slot_done[k] <= !rng_divide_s15;
             rng_slot_dividing[k] <= rng_divide_s15;
-          end else if (returned) begin
+          end else if (rng_slot_returned_s43) begin
             rng_slot_done[k] <= 1'b1;
             rng_slot_dividing[k] <= 1'b0;
           end else if (rng_out_fire && rng_out_ptr == k) begin
@@ -547,7 +589,7 @@ module sfu_rng #(
           rng_slot_status[k] <= rng_range_s15 ? rng_status_s15 : ST_OK;
           rng_slot_negative[k] <= rng_negative_s15;
           rng_slot_tof[k] <= {TOF_W{1'b0}};
-        end else if (returned) begin
+        end else if (rng_slot_returned_s43) begin
           rng_slot_tof[k] <= rng_tof_s43;
         end
       end

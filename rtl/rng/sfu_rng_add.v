@@ -7,10 +7,10 @@ module sfu_rng_add #(
     parameter COPIES = 1
 ) (
     input wire clk,
-    input wire [WIDTH-1:0] add_a,
-    input wire [WIDTH-1:0] add_b,
-    input wire add_carry_in,
-    output wire [COPIES*WIDTH-1:0] add_sum
+    input wire [WIDTH-1:0] rng_add_a,
+    input wire [WIDTH-1:0] rng_add_b,
+    input wire rng_add_carry_in,
+    output wire [COPIES*WIDTH-1:0] rng_add_sum
 );
 
   localparam CHUNK_W = 16;
@@ -18,12 +18,12 @@ module sfu_rng_add #(
 
   // The carry out of the top chunk is dropped, the sum is modulo 2^WIDTH.
   // verilator lint_off UNUSEDSIGNAL
-  wire [CHUNKS:0] chunk_carry;
+  wire [CHUNKS:0] rng_add_carry_s1;
   // verilator lint_on UNUSEDSIGNAL
-  reg [COPIES*WIDTH-1:0] add_sum_s2;
+  reg [COPIES*WIDTH-1:0] rng_add_sum_s2;
 
-  assign chunk_carry[0] = 1'b0;
-  assign add_sum = add_sum_s2;
+  assign rng_add_carry_s1[0] = 1'b0;
+  assign rng_add_sum = rng_add_sum_s2;
 
   genvar k;
   genvar c;
@@ -32,26 +32,26 @@ module sfu_rng_add #(
       localparam LSB = k * CHUNK_W;
       localparam CW = (k == CHUNKS - 1) ? WIDTH - LSB : CHUNK_W;
 
-      reg  [CW:0] sum_zero_s1;
-      reg  [CW:0] sum_one_s1;
-      wire [CW:0] sum_pick;
+      reg  [CW:0] rng_add_zero_s1;
+      reg  [CW:0] rng_add_one_s1;
+      wire [CW:0] rng_add_pick_s1;
 
       // chunk sums for both carry-ins
       always @(posedge clk) begin
         if (k == 0) begin
-          sum_zero_s1 <= {1'b0, add_a[LSB+:CW]} + {1'b0, add_b[LSB+:CW]} + {{CW{1'b0}}, add_carry_in};
+          rng_add_zero_s1 <= {1'b0, rng_add_a[LSB+:CW]} + {1'b0, rng_add_b[LSB+:CW]} + {{CW{1'b0}}, rng_add_carry_in};
         end else begin
-          sum_zero_s1 <= {1'b0, add_a[LSB+:CW]} + {1'b0, add_b[LSB+:CW]};
+          rng_add_zero_s1 <= {1'b0, rng_add_a[LSB+:CW]} + {1'b0, rng_add_b[LSB+:CW]};
         end
-        sum_one_s1 <= {1'b0, add_a[LSB+:CW]} + {1'b0, add_b[LSB+:CW]} + {{CW{1'b0}}, 1'b1};
+        rng_add_one_s1 <= {1'b0, rng_add_a[LSB+:CW]} + {1'b0, rng_add_b[LSB+:CW]} + {{CW{1'b0}}, 1'b1};
       end
 
       // carry select
-      assign sum_pick = (k != 0 && chunk_carry[k]) ? sum_one_s1 : sum_zero_s1;
-      assign chunk_carry[k+1] = sum_pick[CW];
+      assign rng_add_pick_s1 = (k != 0 && rng_add_carry_s1[k]) ? rng_add_one_s1 : rng_add_zero_s1;
+      assign rng_add_carry_s1[k+1] = rng_add_pick_s1[CW];
 
       always @(posedge clk) begin
-        add_sum_s2[LSB+:CW] <= sum_pick[CW-1:0];
+        rng_add_sum_s2[LSB+:CW] <= rng_add_pick_s1[CW-1:0];
       end
 
       // Further copies of the sum split a wide fan-out. The attribute keeps
@@ -59,7 +59,7 @@ module sfu_rng_add #(
       for (c = 1; c < COPIES; c = c + 1) begin : g_copy
         (* keep *)
         always @(posedge clk) begin
-          add_sum_s2[c*WIDTH+LSB+:CW] <= sum_pick[CW-1:0];
+          rng_add_sum_s2[c*WIDTH+LSB+:CW] <= rng_add_pick_s1[CW-1:0];
         end
       end
     end

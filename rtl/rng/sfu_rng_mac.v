@@ -14,11 +14,11 @@ module sfu_rng_mac #(
     parameter SUM_COPIES = 1
 ) (
     input wire clk,
-    input wire [COPIES*A_W-1:0] mac_a,
-    input wire [COPIES*B_W-1:0] mac_b,
-    input wire [ADDENDS*WIDTH-1:0] mac_addends,
-    input wire mac_carry_in,
-    output wire [SUM_COPIES*WIDTH-1:0] mac_result
+    input wire [COPIES*A_W-1:0] rng_mac_a,
+    input wire [COPIES*B_W-1:0] rng_mac_b,
+    input wire [ADDENDS*WIDTH-1:0] rng_mac_addends,
+    input wire rng_mac_carry_in,
+    output wire [SUM_COPIES*WIDTH-1:0] rng_mac_result
 );
 
   // A 17 x 17 digit product missed the clock at the slow corner behind the
@@ -58,34 +58,34 @@ module sfu_rng_mac #(
 
   // An operand may come in several equal copies, each serving an even share
   // of the other operand's digits, so that no register drives every digit
-  // product. The extensions carry one spare sign bit, and the spread
+  // product. The extensions carry one spare sign bit, and the rng_mac_spread_s1
   // products and carries are cut to WIDTH bits, so some bits are unused by
   // design.
   // verilator lint_off UNUSEDSIGNAL
-  wire [COPIES*EXT_A_W-1:0] a_ext;
-  wire [COPIES*EXT_B_W-1:0] b_ext;
+  wire [COPIES*EXT_A_W-1:0] rng_mac_a_ext;
+  wire [COPIES*EXT_B_W-1:0] rng_mac_b_ext;
   // verilator lint_on UNUSEDSIGNAL
 
   genvar c;
   generate
     for (c = 0; c < COPIES; c = c + 1) begin : g_copy
-      assign a_ext[c*EXT_A_W+:EXT_A_W] = {
-        {(EXT_A_W - A_W) {mac_a[c*A_W+A_W-1]}}, mac_a[c*A_W+:A_W]
+      assign rng_mac_a_ext[c*EXT_A_W+:EXT_A_W] = {
+        {(EXT_A_W - A_W) {rng_mac_a[c*A_W+A_W-1]}}, rng_mac_a[c*A_W+:A_W]
       };
-      assign b_ext[c*EXT_B_W+:EXT_B_W] = {
-        {(EXT_B_W - B_W) {mac_b[c*B_W+B_W-1]}}, mac_b[c*B_W+:B_W]
+      assign rng_mac_b_ext[c*EXT_B_W+:EXT_B_W] = {
+        {(EXT_B_W - B_W) {rng_mac_b[c*B_W+B_W-1]}}, rng_mac_b[c*B_W+:B_W]
       };
     end
   endgenerate
 
-  reg [PRODUCTS*PRODUCT_W-1:0] mac_products_s1;
-  reg [ADDENDS*WIDTH-1:0] mac_addends_s1;
-  reg mac_carry_in_s1;
-  wire [ROWS*WIDTH-1:0] tree_rows;
-  wire [2*WIDTH-1:0] tree_out;
-  reg [WIDTH-1:0] mac_sum_s2;
-  reg [WIDTH-1:0] mac_carry_s2;
-  reg mac_carry_in_s2;
+  reg [PRODUCTS*PRODUCT_W-1:0] rng_mac_products_s1;
+  reg [ADDENDS*WIDTH-1:0] rng_mac_addends_s1;
+  reg rng_mac_carry_in_s1;
+  wire [ROWS*WIDTH-1:0] rng_mac_rows_s1;
+  wire [2*WIDTH-1:0] rng_mac_tree_s1;
+  reg [WIDTH-1:0] rng_mac_sum_s2;
+  reg [WIDTH-1:0] rng_mac_carry_s2;
+  reg rng_mac_carry_in_s2;
 
   // digit products
   genvar i;
@@ -98,35 +98,36 @@ module sfu_rng_mac #(
         localparam A_BASE = (j * COPIES / DIGITS_B) * EXT_A_W;
         localparam B_BASE = (i * COPIES / DIGITS_A) * EXT_B_W;
 
-        wire [DIGIT_W:0] digit_a;
-        wire [DIGIT_W:0] digit_b;
+        wire [DIGIT_W:0] rng_mac_digit_a;
+        wire [DIGIT_W:0] rng_mac_digit_b;
         // verilator lint_off UNUSEDSIGNAL
-        wire [SPREAD_W-1:0] spread;
+        wire [SPREAD_W-1:0] rng_mac_spread_s1;
         // verilator lint_on UNUSEDSIGNAL
 
-        assign digit_a = (i == DIGITS_A - 1) ? a_ext[A_BASE+i*DIGIT_W+:DIGIT_W+1] :
-            {1'b0, a_ext[A_BASE+i*DIGIT_W+:DIGIT_W]};
-        assign digit_b = (j == DIGITS_B - 1) ? b_ext[B_BASE+j*DIGIT_W+:DIGIT_W+1] :
-            {1'b0, b_ext[B_BASE+j*DIGIT_W+:DIGIT_W]};
+        assign rng_mac_digit_a = (i == DIGITS_A - 1) ? rng_mac_a_ext[A_BASE+i*DIGIT_W+:DIGIT_W+1] :
+            {1'b0, rng_mac_a_ext[A_BASE+i*DIGIT_W+:DIGIT_W]};
+        assign rng_mac_digit_b = (j == DIGITS_B - 1) ? rng_mac_b_ext[B_BASE+j*DIGIT_W+:DIGIT_W+1] :
+            {1'b0, rng_mac_b_ext[B_BASE+j*DIGIT_W+:DIGIT_W]};
 
         always @(posedge clk) begin
-          mac_products_s1[P*PRODUCT_W+:PRODUCT_W] <= $signed(digit_a) * $signed(digit_b);
+          rng_mac_products_s1[P*PRODUCT_W+:PRODUCT_W] <= $signed(rng_mac_digit_a) *
+              $signed(rng_mac_digit_b);
         end
 
         // sign-extend and place by digit weight
-        assign spread = {{(SPREAD_W - PRODUCT_W) {mac_products_s1[P*PRODUCT_W+PRODUCT_W-1]}},
-                         mac_products_s1[P*PRODUCT_W+:PRODUCT_W]} << SHIFT;
-        assign tree_rows[P*WIDTH+:WIDTH] = spread[WIDTH-1:0];
+        assign rng_mac_spread_s1 = {{(SPREAD_W - PRODUCT_W) {rng_mac_products_s1[P*PRODUCT_W+PRODUCT_W-1]}},
+                         rng_mac_products_s1[P*PRODUCT_W+:PRODUCT_W]} << SHIFT;
+        assign rng_mac_rows_s1[P*WIDTH+:WIDTH] = rng_mac_spread_s1[WIDTH-1:0];
       end
     end
   endgenerate
 
   always @(posedge clk) begin
-    mac_addends_s1  <= mac_addends;
-    mac_carry_in_s1 <= mac_carry_in;
+    rng_mac_addends_s1  <= rng_mac_addends;
+    rng_mac_carry_in_s1 <= rng_mac_carry_in;
   end
 
-  assign tree_rows[ROWS*WIDTH-1:PRODUCTS*WIDTH] = mac_addends_s1;
+  assign rng_mac_rows_s1[ROWS*WIDTH-1:PRODUCTS*WIDTH] = rng_mac_addends_s1;
 
   // carry-save tree
   genvar l;
@@ -134,9 +135,9 @@ module sfu_rng_mac #(
   generate
     if (LEVELS == 0) begin : g_no_tree
       if (ROWS == 1) begin : g_one_row
-        assign tree_out = {{WIDTH{1'b0}}, tree_rows};
+        assign rng_mac_tree_s1 = {{WIDTH{1'b0}}, rng_mac_rows_s1};
       end else begin : g_two_rows
-        assign tree_out = tree_rows;
+        assign rng_mac_tree_s1 = rng_mac_rows_s1;
       end
     end else begin : g_tree
       for (l = 0; l < LEVELS; l = l + 1) begin : g_level
@@ -144,40 +145,42 @@ module sfu_rng_mac #(
         localparam OUT_ROWS = rows_after(l + 1);
         localparam TRIPLES = IN_ROWS / 3;
 
-        wire [ IN_ROWS*WIDTH-1:0] level_in;
-        wire [OUT_ROWS*WIDTH-1:0] level_out;
+        wire [ IN_ROWS*WIDTH-1:0] rng_mac_level_in_s1;
+        wire [OUT_ROWS*WIDTH-1:0] rng_mac_level_out_s1;
 
         if (l == 0) begin : g_first
-          assign level_in = tree_rows;
+          assign rng_mac_level_in_s1 = rng_mac_rows_s1;
         end else begin : g_next
-          assign level_in = g_level[l-1].level_out;
+          assign rng_mac_level_in_s1 = g_level[l-1].rng_mac_level_out_s1;
         end
 
         for (g = 0; g < TRIPLES; g = g + 1) begin : g_triple
-          wire [WIDTH-1:0] x = level_in[(3*g)*WIDTH+:WIDTH];
-          wire [WIDTH-1:0] y = level_in[(3*g+1)*WIDTH+:WIDTH];
-          wire [WIDTH-1:0] z = level_in[(3*g+2)*WIDTH+:WIDTH];
+          wire [WIDTH-1:0] x = rng_mac_level_in_s1[(3*g)*WIDTH+:WIDTH];
+          wire [WIDTH-1:0] y = rng_mac_level_in_s1[(3*g+1)*WIDTH+:WIDTH];
+          wire [WIDTH-1:0] z = rng_mac_level_in_s1[(3*g+2)*WIDTH+:WIDTH];
           // verilator lint_off UNUSEDSIGNAL
-          wire [WIDTH-1:0] majority = (x & y) | (x & z) | (y & z);
+          wire [WIDTH-1:0] rng_mac_majority_s1 = (x & y) | (x & z) | (y & z);
           // verilator lint_on UNUSEDSIGNAL
 
-          assign level_out[(2*g)*WIDTH+:WIDTH]   = x ^ y ^ z;
-          assign level_out[(2*g+1)*WIDTH+:WIDTH] = {majority[WIDTH-2:0], 1'b0};
+          assign rng_mac_level_out_s1[(2*g)*WIDTH+:WIDTH] = x ^ y ^ z;
+          assign rng_mac_level_out_s1[(2*g+1)*WIDTH+:WIDTH] = {
+            rng_mac_majority_s1[WIDTH-2:0], 1'b0
+          };
         end
 
         // rows left over pass straight through
         if (IN_ROWS > 3 * TRIPLES) begin : g_rest
-          assign level_out[OUT_ROWS*WIDTH-1:2*TRIPLES*WIDTH] = level_in[IN_ROWS*WIDTH-1:3*TRIPLES*WIDTH];
+          assign rng_mac_level_out_s1[OUT_ROWS*WIDTH-1:2*TRIPLES*WIDTH] = rng_mac_level_in_s1[IN_ROWS*WIDTH-1:3*TRIPLES*WIDTH];
         end
       end
-      assign tree_out = g_level[LEVELS-1].level_out;
+      assign rng_mac_tree_s1 = g_level[LEVELS-1].rng_mac_level_out_s1;
     end
   endgenerate
 
   always @(posedge clk) begin
-    mac_sum_s2 <= tree_out[WIDTH-1:0];
-    mac_carry_s2 <= tree_out[2*WIDTH-1:WIDTH];
-    mac_carry_in_s2 <= mac_carry_in_s1;
+    rng_mac_sum_s2 <= rng_mac_tree_s1[WIDTH-1:0];
+    rng_mac_carry_s2 <= rng_mac_tree_s1[2*WIDTH-1:WIDTH];
+    rng_mac_carry_in_s2 <= rng_mac_carry_in_s1;
   end
 
   // final add
@@ -186,10 +189,10 @@ module sfu_rng_mac #(
       .COPIES(SUM_COPIES)
   ) u_add (
       .clk(clk),
-      .add_a(mac_sum_s2),
-      .add_b(mac_carry_s2),
-      .add_carry_in(mac_carry_in_s2),
-      .add_sum(mac_result)
+      .rng_add_a(rng_mac_sum_s2),
+      .rng_add_b(rng_mac_carry_s2),
+      .rng_add_carry_in(rng_mac_carry_in_s2),
+      .rng_add_sum(rng_mac_result)
   );
 
 endmodule

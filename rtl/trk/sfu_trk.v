@@ -8,38 +8,65 @@
 module sfu_trk #(
     parameter CTRL_COUNT = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [39:0] sys_time,
+    clk,
+    rst_n,
+    sys_time,
 
     // configuration
-    input wire [15:0] cfg_trk_alpha,
-    input wire [15:0] cfg_trk_beta,
-    input wire [31:0] cfg_trk_dt_limit,
-    input wire [CTRL_COUNT-1:0] host_trk_clear,
+    cfg_trk_alpha,
+    cfg_trk_beta,
+    cfg_trk_dt_limit,
+    host_trk_clear,
 
     // from the ranging unit
-    input wire rng_out_valid,
-    output wire trk_in_ready,
-    input wire rng_out_type,
-    input wire [3:0] rng_out_status,
-    input wire [2:0] rng_out_ctrl,
-    input wire [CTRL_COUNT-1:0] rng_out_mask,
-    input wire [7:0] rng_out_tag,
-    input wire [23:0] rng_out_tof,
-    input wire [39:0] rng_out_tk,
-    input wire [39:0] rng_out_tp,
+    rng_out_valid,
+    trk_in_ready,
+    rng_out_type,
+    rng_out_status,
+    rng_out_ctrl,
+    rng_out_mask,
+    rng_out_tag,
+    rng_out_tof,
+    rng_out_tk,
+    rng_out_tp,
 
     // results
-    output wire trk_result_valid,
-    output wire [127:0] trk_result_entry,
-    output wire trk_busy
+    trk_result_valid,
+    trk_result_entry,
+    trk_busy
 );
 
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
   `include "sfu_trk.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] sys_time;
+
+  // configuration
+  input wire [TRK_GAIN_W-1:0] cfg_trk_alpha;
+  input wire [TRK_GAIN_W-1:0] cfg_trk_beta;
+  input wire [DT_LIMIT_W-1:0] cfg_trk_dt_limit;
+  input wire [CTRL_COUNT-1:0] host_trk_clear;
+
+  // from the ranging unit
+  input wire rng_out_valid;
+  output wire trk_in_ready;
+  input wire rng_out_type;
+  input wire [RES_STATUS_W-1:0] rng_out_status;
+  input wire [CTRL_ID_W-1:0] rng_out_ctrl;
+  input wire [CTRL_COUNT-1:0] rng_out_mask;
+  input wire [TAG_W-1:0] rng_out_tag;
+  input wire [TOF_W-1:0] rng_out_tof;
+  input wire [TIME_W-1:0] rng_out_tk;
+  input wire [TIME_W-1:0] rng_out_tp;
+
+  // results
+  output wire trk_result_valid;
+  output wire [ENTRY_W-1:0] trk_result_entry;
+  output wire trk_busy;
 
   localparam integer LAST_SLOT_INDEX = TRK_SLOTS - 1;
   localparam [TRK_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[TRK_SLOT_W-1:0];
@@ -155,24 +182,24 @@ module sfu_trk #(
   // issue
   reg trk_issue_active;
   reg [CTRL_COUNT-1:0] trk_issue_mask;
-  reg [TRK_KIND_W-1:0] issue_kind;
-  reg [CTRL_ID_W-1:0] issue_ctrl;
-  reg issue_fire;
-  reg issue_free;
-  reg [CTRL_COUNT-1:0] issue_remaining;
-  reg [CTRL_COUNT-1:0] issue_remaining_next;
-  reg issue_pick_any;
-  reg [TRK_INDEX_W-1:0] issue_pick;
+  reg [TRK_KIND_W-1:0] trk_issue_kind;
+  reg [CTRL_ID_W-1:0] trk_issue_ctrl;
+  reg trk_issue_fire;
+  reg trk_issue_free;
+  reg [CTRL_COUNT-1:0] trk_issue_remaining;
+  reg [CTRL_COUNT-1:0] trk_issue_remaining_next;
+  reg trk_issue_pick_any;
+  reg [TRK_INDEX_W-1:0] trk_issue_pick;
 
   // loop interface
-  wire [CTRL_COUNT-1:0] loop_update_mask;
-  wire loop_active;
-  wire loop_wb_valid;
-  wire [CTRL_ID_W-1:0] loop_wb_ctrl;
-  wire [RANGE_W-1:0] loop_wb_r;
-  wire [RATE_W-1:0] loop_wb_v;
-  wire [TIME_W-1:0] loop_wb_t;
-  wire loop_wb_force;
+  wire [CTRL_COUNT-1:0] trk_loop_update_mask;
+  wire trk_loop_active;
+  wire trk_loop_wb_valid;
+  wire [CTRL_ID_W-1:0] trk_loop_wb_ctrl;
+  wire [RANGE_W-1:0] trk_loop_wb_r;
+  wire [RATE_W-1:0] trk_loop_wb_v;
+  wire [TIME_W-1:0] trk_loop_wb_t;
+  wire trk_loop_wb_force;
 
   // aging
   wire [TRK_INDEX_W-1:0] trk_age_ptr;
@@ -180,23 +207,23 @@ module sfu_trk #(
   reg [CTRL_COUNT-1:0] trk_age_hold;
 
   // controller table reads
-  reg [TIME_W-1:0] in_copy_time;
-  reg [RANGE_W-1:0] issue_state_r;
-  reg [RATE_W-1:0] issue_state_v;
-  reg [TIME_W-1:0] issue_state_t;
-  reg wb_force;
-  reg [TIME_W-1:0] age_state_t;
+  reg [TIME_W-1:0] trk_in_copy_time;
+  reg [RANGE_W-1:0] trk_issue_state_r;
+  reg [RATE_W-1:0] trk_issue_state_v;
+  reg [TIME_W-1:0] trk_issue_state_t;
+  reg trk_wb_force;
+  reg [TIME_W-1:0] trk_age_state_t;
 
   integer c;
   integer s;
 
   // accept
   wire trk_accept = rng_out_valid && trk_in_ready;
-  wire [TRK_INDEX_W-1:0] in_index = table_index(rng_out_ctrl);
-  wire in_update = rng_out_type == CMD_RANGE && rng_out_status == ST_OK &&
+  wire [TRK_INDEX_W-1:0] trk_in_index = table_index(rng_out_ctrl);
+  wire trk_in_update = rng_out_type == CMD_RANGE && rng_out_status == ST_OK &&
       {1'b0, rng_out_ctrl} < CTRL_LIMIT;
-  wire [CTRL_COUNT-1:0] in_select = ctrl_select(in_index);
-  wire in_copy_valid = |(trk_copy_valid & ~host_trk_clear & in_select);
+  wire [CTRL_COUNT-1:0] trk_in_select = ctrl_select(trk_in_index);
+  wire trk_in_copy_valid = |(trk_copy_valid & ~host_trk_clear & trk_in_select);
 
   // ready stays low in reset and in the first cycle after it
   always @(posedge clk or negedge rst_n) begin
@@ -218,7 +245,7 @@ module sfu_trk #(
       if (trk_accept) begin
         trk_accept_ptr <= (trk_accept_ptr == LAST_SLOT) ? {TRK_SLOT_W{1'b0}} : trk_accept_ptr + 1'b1;
       end
-      if (issue_free) begin
+      if (trk_issue_free) begin
         trk_issue_ptr <= (trk_issue_ptr == LAST_SLOT) ? {TRK_SLOT_W{1'b0}} : trk_issue_ptr + 1'b1;
       end
     end
@@ -232,7 +259,7 @@ module sfu_trk #(
       trk_copy_valid <= {CTRL_COUNT{1'b0}};
     end else begin
       for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-        if (trk_accept && in_update && in_index == c[TRK_INDEX_W-1:0]) begin
+        if (trk_accept && trk_in_update && trk_in_index == c[TRK_INDEX_W-1:0]) begin
           trk_copy_valid[c] <= 1'b1;
         end else if ((host_trk_clear[c] && trk_in_flight[c] == 0) || trk_age_kill[c]) begin
           trk_copy_valid[c] <= 1'b0;
@@ -242,8 +269,8 @@ module sfu_trk #(
   end
 
   always @(posedge clk) begin
-    if (trk_accept && in_update) begin
-      trk_copy_time[in_index] <= rng_out_tk;
+    if (trk_accept && trk_in_update) begin
+      trk_copy_time[trk_in_index] <= rng_out_tk;
     end
   end
 
@@ -258,9 +285,9 @@ module sfu_trk #(
 
   always @(posedge clk) begin
     trk_front_slot[1] <= trk_accept_ptr;
-    trk_front_update[1] <= in_update;
-    trk_front_copy_valid[1] <= in_copy_valid;
-    trk_copy_time_s1 <= in_copy_time;
+    trk_front_update[1] <= trk_in_update;
+    trk_front_copy_valid[1] <= trk_in_copy_valid;
+    trk_copy_time_s1 <= trk_in_copy_time;
     trk_tk_s1 <= rng_out_tk;
     trk_tp_s1 <= rng_out_tp;
     trk_tof_s1 <= rng_out_tof;
@@ -282,20 +309,20 @@ module sfu_trk #(
       .WIDTH(TIME_W)
   ) u_dt (
       .clk(clk),
-      .add_a(trk_tk_s1),
-      .add_b(~trk_copy_time_s1),
-      .add_carry_in(1'b1),
-      .add_sum(trk_dt_s3)
+      .rng_add_a(trk_tk_s1),
+      .rng_add_b(~trk_copy_time_s1),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum(trk_dt_s3)
   );
 
   sfu_rng_add #(
       .WIDTH(TIME_W)
   ) u_dtp (
       .clk(clk),
-      .add_a(trk_tp_s1),
-      .add_b(~trk_tk_s1),
-      .add_carry_in(1'b1),
-      .add_sum(trk_dtp_s3)
+      .rng_add_a(trk_tp_s1),
+      .rng_add_b(~trk_tk_s1),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum(trk_dtp_s3)
   );
 
   // limit * 128 - dt goes negative when dt is over the limit
@@ -303,22 +330,22 @@ module sfu_trk #(
       .WIDTH(TRK_LIMIT_W)
   ) u_dt_limit (
       .clk(clk),
-      .add_a({
+      .rng_add_a({
         {(TRK_LIMIT_W - DT_LIMIT_W - DT_LIMIT_SHIFT) {1'b0}},
         cfg_trk_dt_limit,
         {DT_LIMIT_SHIFT{1'b0}}
       }),
-      .add_b(~{{(TRK_LIMIT_W - TIME_W) {trk_dt_s3[TIME_W-1]}}, trk_dt_s3}),
-      .add_carry_in(1'b1),
-      .add_sum(trk_margin_s5)
+      .rng_add_b(~{{(TRK_LIMIT_W - TIME_W) {trk_dt_s3[TIME_W-1]}}, trk_dt_s3}),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum(trk_margin_s5)
   );
 
-  wire front_dispatch = trk_front_valid[FRONT_STAGES];
-  wire [TRK_SLOT_W-1:0] front_slot = trk_front_slot[FRONT_STAGES];
-  wire front_reinit = !trk_front_copy_valid[FRONT_STAGES] || trk_dt_nonpositive_s5 ||
+  wire trk_dispatch_s5 = trk_front_valid[FRONT_STAGES];
+  wire [TRK_SLOT_W-1:0] trk_slot_s5 = trk_front_slot[FRONT_STAGES];
+  wire trk_reinit_s5 = !trk_front_copy_valid[FRONT_STAGES] || trk_dt_nonpositive_s5 ||
       trk_margin_s5[TRK_LIMIT_W-1];
-  wire front_divide = front_dispatch && trk_front_update[FRONT_STAGES] && !front_reinit;
-  wire front_small = trk_dt_s5[TIME_W-1:GAIN_DT_MIN_LOG2] == 0;
+  wire trk_divide_s5 = trk_dispatch_s5 && trk_front_update[FRONT_STAGES] && !trk_reinit_s5;
+  wire trk_small_s5 = trk_dt_s5[TIME_W-1:GAIN_DT_MIN_LOG2] == 0;
 
   // divider pool
   sfu_div_pool #(
@@ -376,8 +403,8 @@ module sfu_trk #(
   genvar k;
   generate
     for (k = 0; k < TRK_SLOTS; k = k + 1) begin : g_slot
-      wire dispatched = front_dispatch && front_slot == k;
-      wire returned = trk_div_done && trk_div_slot == k;
+      wire trk_slot_dispatch_s5 = trk_dispatch_s5 && trk_slot_s5 == k;
+      wire trk_slot_returned = trk_div_done && trk_div_slot == k;
 
       // slot control
       always @(posedge clk or negedge rst_n) begin
@@ -389,21 +416,21 @@ module sfu_trk #(
         end else begin
           if (trk_accept && trk_accept_ptr == k) begin
             trk_slot_busy[k] <= 1'b1;
-          end else if (issue_free && trk_issue_ptr == k) begin
+          end else if (trk_issue_free && trk_issue_ptr == k) begin
             trk_slot_busy[k] <= 1'b0;
           end
 
-          if (dispatched) begin
-            trk_slot_done[k] <= !front_divide;
-            trk_slot_dividing[k] <= front_divide;
-          end else if (returned) begin
+          if (trk_slot_dispatch_s5) begin
+            trk_slot_done[k] <= !trk_divide_s5;
+            trk_slot_dividing[k] <= trk_divide_s5;
+          end else if (trk_slot_returned) begin
             trk_slot_done[k] <= 1'b1;
             trk_slot_dividing[k] <= 1'b0;
-          end else if (issue_free && trk_issue_ptr == k) begin
+          end else if (trk_issue_free && trk_issue_ptr == k) begin
             trk_slot_done[k] <= 1'b0;
           end
 
-          if (dispatched) begin
+          if (trk_slot_dispatch_s5) begin
             trk_slot_pending[k] <= 1'b1;
           end else if (trk_div_pass && trk_div_ptr == k) begin
             trk_slot_pending[k] <= 1'b0;
@@ -415,7 +442,7 @@ module sfu_trk #(
       always @(posedge clk) begin
         if (trk_accept && trk_accept_ptr == k) begin
           trk_slot_type[k] <= rng_out_type;
-          trk_slot_status[k] <= (rng_out_type == CMD_RANGE && rng_out_status == ST_OK && !in_update) ?
+          trk_slot_status[k] <= (rng_out_type == CMD_RANGE && rng_out_status == ST_OK && !trk_in_update) ?
               ST_TRK_NO_STATE : rng_out_status;
           trk_slot_ctrl[k] <= rng_out_ctrl;
           trk_slot_mask[k] <= rng_out_mask;
@@ -427,13 +454,13 @@ module sfu_trk #(
         if (trk_front_valid[1] && trk_front_slot[1] == k) begin
           trk_slot_z_next[k] <= {{(RANGE_W - TOF_W) {trk_tof_s1[TOF_W-1]}}, trk_tof_s1} + 1'b1;
         end
-        if (dispatched) begin
-          trk_slot_reinit[k] <= front_reinit;
-          trk_slot_small[k] <= front_small;
+        if (trk_slot_dispatch_s5) begin
+          trk_slot_reinit[k] <= trk_reinit_s5;
+          trk_slot_small[k] <= trk_small_s5;
           trk_slot_dt[k] <= trk_dt_s5;
           trk_slot_dtp[k] <= trk_dtp_s5;
         end
-        if (returned) begin
+        if (trk_slot_returned) begin
           trk_slot_gain[k] <= trk_div_quotient;
         end
       end
@@ -441,49 +468,49 @@ module sfu_trk #(
   endgenerate
 
   // head slot read, a plain multiplexer over the slots in use
-  reg head_done;
-  reg head_type;
-  reg [RES_STATUS_W-1:0] head_status;
-  reg [CTRL_ID_W-1:0] head_ctrl;
-  reg [CTRL_COUNT-1:0] head_mask;
-  reg [TAG_W-1:0] head_tag;
-  reg [TOF_W-1:0] head_tof;
-  reg [RANGE_W-1:0] head_z_next;
-  reg [TIME_W-1:0] head_time;
-  reg [TIME_W-1:0] head_dt;
-  reg [TIME_W-1:0] head_dtp;
-  reg [TRK_GAIN_Q_W-1:0] head_gain;
-  reg head_reinit;
+  reg trk_head_done;
+  reg trk_head_type;
+  reg [RES_STATUS_W-1:0] trk_head_status;
+  reg [CTRL_ID_W-1:0] trk_head_ctrl;
+  reg [CTRL_COUNT-1:0] trk_head_mask;
+  reg [TAG_W-1:0] trk_head_tag;
+  reg [TOF_W-1:0] trk_head_tof;
+  reg [RANGE_W-1:0] trk_head_z_next;
+  reg [TIME_W-1:0] trk_head_time;
+  reg [TIME_W-1:0] trk_head_dt;
+  reg [TIME_W-1:0] trk_head_dtp;
+  reg [TRK_GAIN_Q_W-1:0] trk_head_gain;
+  reg trk_head_reinit;
 
   always @(*) begin
-    head_done = 1'b0;
-    head_type = 1'b0;
-    head_status = {RES_STATUS_W{1'b0}};
-    head_ctrl = {CTRL_ID_W{1'b0}};
-    head_mask = {CTRL_COUNT{1'b0}};
-    head_tag = {TAG_W{1'b0}};
-    head_tof = {TOF_W{1'b0}};
-    head_z_next = {RANGE_W{1'b0}};
-    head_time = {TIME_W{1'b0}};
-    head_dt = {TIME_W{1'b0}};
-    head_dtp = {TIME_W{1'b0}};
-    head_gain = {TRK_GAIN_Q_W{1'b0}};
-    head_reinit = 1'b0;
+    trk_head_done = 1'b0;
+    trk_head_type = 1'b0;
+    trk_head_status = {RES_STATUS_W{1'b0}};
+    trk_head_ctrl = {CTRL_ID_W{1'b0}};
+    trk_head_mask = {CTRL_COUNT{1'b0}};
+    trk_head_tag = {TAG_W{1'b0}};
+    trk_head_tof = {TOF_W{1'b0}};
+    trk_head_z_next = {RANGE_W{1'b0}};
+    trk_head_time = {TIME_W{1'b0}};
+    trk_head_dt = {TIME_W{1'b0}};
+    trk_head_dtp = {TIME_W{1'b0}};
+    trk_head_gain = {TRK_GAIN_Q_W{1'b0}};
+    trk_head_reinit = 1'b0;
     for (s = 0; s < TRK_SLOTS; s = s + 1) begin
       if (trk_issue_ptr == s[TRK_SLOT_W-1:0]) begin
-        head_done = trk_slot_done[s];
-        head_type = trk_slot_type[s];
-        head_status = trk_slot_status[s];
-        head_ctrl = trk_slot_ctrl[s];
-        head_mask = trk_slot_mask[s];
-        head_tag = trk_slot_tag[s];
-        head_tof = trk_slot_tof[s];
-        head_z_next = trk_slot_z_next[s];
-        head_time = (trk_slot_type[s] == CMD_PREDICT) ? trk_slot_tp[s] : trk_slot_tk[s];
-        head_dt = trk_slot_dt[s];
-        head_dtp = trk_slot_dtp[s];
-        head_gain = trk_slot_gain[s];
-        head_reinit = trk_slot_reinit[s];
+        trk_head_done = trk_slot_done[s];
+        trk_head_type = trk_slot_type[s];
+        trk_head_status = trk_slot_status[s];
+        trk_head_ctrl = trk_slot_ctrl[s];
+        trk_head_mask = trk_slot_mask[s];
+        trk_head_tag = trk_slot_tag[s];
+        trk_head_tof = trk_slot_tof[s];
+        trk_head_z_next = trk_slot_z_next[s];
+        trk_head_time = (trk_slot_type[s] == CMD_PREDICT) ? trk_slot_tp[s] : trk_slot_tk[s];
+        trk_head_dt = trk_slot_dt[s];
+        trk_head_dtp = trk_slot_dtp[s];
+        trk_head_gain = trk_slot_gain[s];
+        trk_head_reinit = trk_slot_reinit[s];
       end
     end
   end
@@ -491,43 +518,43 @@ module sfu_trk #(
   // issue in order, one operation per cycle
 
   always @(*) begin
-    issue_remaining = trk_issue_active ? trk_issue_mask : head_mask;
+    trk_issue_remaining = trk_issue_active ? trk_issue_mask : trk_head_mask;
 
     // lowest requested controller
-    issue_pick_any = 1'b0;
-    issue_pick = {TRK_INDEX_W{1'b0}};
+    trk_issue_pick_any = 1'b0;
+    trk_issue_pick = {TRK_INDEX_W{1'b0}};
     for (c = CTRL_COUNT - 1; c >= 0; c = c - 1) begin
-      if (issue_remaining[c]) begin
-        issue_pick_any = 1'b1;
-        issue_pick = c[TRK_INDEX_W-1:0];
+      if (trk_issue_remaining[c]) begin
+        trk_issue_pick_any = 1'b1;
+        trk_issue_pick = c[TRK_INDEX_W-1:0];
       end
     end
-    issue_remaining_next = issue_remaining;
-    issue_remaining_next[issue_pick] = 1'b0;
+    trk_issue_remaining_next = trk_issue_remaining;
+    trk_issue_remaining_next[trk_issue_pick] = 1'b0;
 
-    issue_kind = TRK_KIND_REPORT;
-    issue_ctrl = head_ctrl;
-    issue_fire = 1'b0;
-    issue_free = 1'b0;
-    if (head_done) begin
-      if (head_type == CMD_PREDICT) begin
-        issue_kind = TRK_KIND_PREDICT;
-        issue_ctrl = ctrl_number(issue_pick);
-        if (!issue_pick_any) begin
-          issue_free = 1'b1;
-        end else if (!loop_update_mask[issue_pick]) begin
-          issue_fire = 1'b1;
-          issue_free = issue_remaining_next == {CTRL_COUNT{1'b0}};
+    trk_issue_kind = TRK_KIND_REPORT;
+    trk_issue_ctrl = trk_head_ctrl;
+    trk_issue_fire = 1'b0;
+    trk_issue_free = 1'b0;
+    if (trk_head_done) begin
+      if (trk_head_type == CMD_PREDICT) begin
+        trk_issue_kind = TRK_KIND_PREDICT;
+        trk_issue_ctrl = ctrl_number(trk_issue_pick);
+        if (!trk_issue_pick_any) begin
+          trk_issue_free = 1'b1;
+        end else if (!trk_loop_update_mask[trk_issue_pick]) begin
+          trk_issue_fire = 1'b1;
+          trk_issue_free = trk_issue_remaining_next == {CTRL_COUNT{1'b0}};
         end
-      end else if (head_status == ST_OK) begin
-        issue_kind = TRK_KIND_UPDATE;
-        if (!loop_update_mask[table_index(head_ctrl)]) begin
-          issue_fire = 1'b1;
-          issue_free = 1'b1;
+      end else if (trk_head_status == ST_OK) begin
+        trk_issue_kind = TRK_KIND_UPDATE;
+        if (!trk_loop_update_mask[table_index(trk_head_ctrl)]) begin
+          trk_issue_fire = 1'b1;
+          trk_issue_free = 1'b1;
         end
       end else begin
-        issue_fire = 1'b1;
-        issue_free = 1'b1;
+        trk_issue_fire = 1'b1;
+        trk_issue_free = 1'b1;
       end
     end
   end
@@ -536,48 +563,48 @@ module sfu_trk #(
     if (!rst_n) begin
       trk_issue_active <= 1'b0;
       trk_issue_mask   <= {CTRL_COUNT{1'b0}};
-    end else if (issue_fire && issue_kind == TRK_KIND_PREDICT) begin
-      trk_issue_active <= !issue_free;
-      trk_issue_mask   <= issue_remaining_next;
-    end else if (issue_free) begin
+    end else if (trk_issue_fire && trk_issue_kind == TRK_KIND_PREDICT) begin
+      trk_issue_active <= !trk_issue_free;
+      trk_issue_mask   <= trk_issue_remaining_next;
+    end else if (trk_issue_free) begin
       trk_issue_active <= 1'b0;
     end
   end
 
-  wire [TRK_INDEX_W-1:0] issue_index = table_index(issue_ctrl);
-  wire [CTRL_COUNT-1:0] issue_select = ctrl_select(issue_index);
-  wire issue_state_valid = |(trk_state_valid & issue_select);
+  wire [TRK_INDEX_W-1:0] trk_issue_index = table_index(trk_issue_ctrl);
+  wire [CTRL_COUNT-1:0] trk_issue_select = ctrl_select(trk_issue_index);
+  wire trk_issue_state_valid = |(trk_state_valid & trk_issue_select);
 
   sfu_trk_loop #(
       .CTRL_COUNT(CTRL_COUNT)
   ) u_loop (
       .clk(clk),
       .rst_n(rst_n),
-      .loop_issue(issue_fire),
-      .loop_kind(issue_kind),
-      .loop_ctrl(issue_ctrl),
-      .loop_tag(head_tag),
-      .loop_status(head_status),
-      .loop_tof(head_tof),
-      .loop_z_next(head_z_next),
-      .loop_time(head_time),
-      .loop_dt(head_dt),
-      .loop_dtp(head_dtp),
-      .loop_gain(head_gain),
-      .loop_reinit(head_reinit),
-      .loop_alpha(cfg_trk_alpha),
-      .loop_state_valid(issue_state_valid),
-      .loop_state_r(issue_state_r),
-      .loop_state_v(issue_state_v),
-      .loop_state_t(issue_state_t),
-      .loop_update_mask(loop_update_mask),
-      .loop_active(loop_active),
-      .loop_wb_valid(loop_wb_valid),
-      .loop_wb_ctrl(loop_wb_ctrl),
-      .loop_wb_force(loop_wb_force),
-      .loop_wb_r(loop_wb_r),
-      .loop_wb_v(loop_wb_v),
-      .loop_wb_t(loop_wb_t),
+      .trk_loop_issue(trk_issue_fire),
+      .trk_loop_kind(trk_issue_kind),
+      .trk_loop_ctrl(trk_issue_ctrl),
+      .trk_loop_tag(trk_head_tag),
+      .trk_loop_status(trk_head_status),
+      .trk_loop_tof(trk_head_tof),
+      .trk_loop_z_next(trk_head_z_next),
+      .trk_loop_time(trk_head_time),
+      .trk_loop_dt(trk_head_dt),
+      .trk_loop_dtp(trk_head_dtp),
+      .trk_loop_gain(trk_head_gain),
+      .trk_loop_reinit(trk_head_reinit),
+      .trk_loop_alpha(cfg_trk_alpha),
+      .trk_loop_state_valid(trk_issue_state_valid),
+      .trk_loop_state_r(trk_issue_state_r),
+      .trk_loop_state_v(trk_issue_state_v),
+      .trk_loop_state_t(trk_issue_state_t),
+      .trk_loop_update_mask(trk_loop_update_mask),
+      .trk_loop_active(trk_loop_active),
+      .trk_loop_wb_valid(trk_loop_wb_valid),
+      .trk_loop_wb_ctrl(trk_loop_wb_ctrl),
+      .trk_loop_wb_force(trk_loop_wb_force),
+      .trk_loop_wb_r(trk_loop_wb_r),
+      .trk_loop_wb_v(trk_loop_wb_v),
+      .trk_loop_wb_t(trk_loop_wb_t),
       .trk_result_valid(trk_result_valid),
       .trk_result_entry(trk_result_entry)
   );
@@ -585,8 +612,8 @@ module sfu_trk #(
   // A clear reinitializes every update already in flight for that
   // controller. Updates leave in order, so we count how many of the next
   // write-backs must reinitialize.
-  wire [TRK_INDEX_W-1:0] wb_index = table_index(loop_wb_ctrl);
-  assign loop_wb_force = wb_force;
+  wire [TRK_INDEX_W-1:0] trk_wb_index = table_index(trk_loop_wb_ctrl);
+  assign trk_loop_wb_force = trk_wb_force;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -596,11 +623,11 @@ module sfu_trk #(
       end
     end else begin
       for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-        trk_in_flight[c] <= trk_in_flight[c] + {{(TRK_COUNT_W - 1) {1'b0}}, trk_accept && in_update && in_index == c[TRK_INDEX_W-1:0]} -
-            {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0]};
+        trk_in_flight[c] <= trk_in_flight[c] + {{(TRK_COUNT_W - 1) {1'b0}}, trk_accept && trk_in_update && trk_in_index == c[TRK_INDEX_W-1:0]} -
+            {{(TRK_COUNT_W - 1) {1'b0}}, trk_loop_wb_valid && trk_wb_index == c[TRK_INDEX_W-1:0]};
         if (host_trk_clear[c]) begin
-          trk_force[c] <= trk_in_flight[c] - {{(TRK_COUNT_W - 1) {1'b0}}, loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0]};
-        end else if (loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0] && trk_force[c] != 0) begin
+          trk_force[c] <= trk_in_flight[c] - {{(TRK_COUNT_W - 1) {1'b0}}, trk_loop_wb_valid && trk_wb_index == c[TRK_INDEX_W-1:0]};
+        end else if (trk_loop_wb_valid && trk_wb_index == c[TRK_INDEX_W-1:0] && trk_force[c] != 0) begin
           trk_force[c] <= trk_force[c] - 1'b1;
         end
       end
@@ -613,7 +640,7 @@ module sfu_trk #(
       trk_state_valid <= {CTRL_COUNT{1'b0}};
     end else begin
       for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-        if (loop_wb_valid && wb_index == c[TRK_INDEX_W-1:0]) begin
+        if (trk_loop_wb_valid && trk_wb_index == c[TRK_INDEX_W-1:0]) begin
           trk_state_valid[c] <= 1'b1;
         end else if (host_trk_clear[c] || trk_age_kill[c]) begin
           trk_state_valid[c] <= 1'b0;
@@ -623,38 +650,38 @@ module sfu_trk #(
   end
 
   always @(posedge clk) begin
-    if (loop_wb_valid) begin
-      trk_state_r[wb_index] <= loop_wb_r;
-      trk_state_v[wb_index] <= loop_wb_v;
-      trk_state_t[wb_index] <= loop_wb_t;
+    if (trk_loop_wb_valid) begin
+      trk_state_r[trk_wb_index] <= trk_loop_wb_r;
+      trk_state_v[trk_wb_index] <= trk_loop_wb_v;
+      trk_state_t[trk_wb_index] <= trk_loop_wb_t;
     end
   end
 
   // table reads, a plain multiplexer over the controllers in use
-  wire [CTRL_COUNT-1:0] wb_select = ctrl_select(wb_index);
-  wire [CTRL_COUNT-1:0] age_select = ctrl_select(trk_age_ptr);
+  wire [CTRL_COUNT-1:0] trk_wb_select = ctrl_select(trk_wb_index);
+  wire [CTRL_COUNT-1:0] trk_age_select = ctrl_select(trk_age_ptr);
 
   always @(*) begin
-    in_copy_time = {TIME_W{1'b0}};
-    issue_state_r = {RANGE_W{1'b0}};
-    issue_state_v = {RATE_W{1'b0}};
-    issue_state_t = {TIME_W{1'b0}};
-    wb_force = 1'b0;
-    age_state_t = {TIME_W{1'b0}};
+    trk_in_copy_time = {TIME_W{1'b0}};
+    trk_issue_state_r = {RANGE_W{1'b0}};
+    trk_issue_state_v = {RATE_W{1'b0}};
+    trk_issue_state_t = {TIME_W{1'b0}};
+    trk_wb_force = 1'b0;
+    trk_age_state_t = {TIME_W{1'b0}};
     for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-      if (in_select[c]) begin
-        in_copy_time = trk_copy_time[c];
+      if (trk_in_select[c]) begin
+        trk_in_copy_time = trk_copy_time[c];
       end
-      if (issue_select[c]) begin
-        issue_state_r = trk_state_r[c];
-        issue_state_v = trk_state_v[c];
-        issue_state_t = trk_state_t[c];
+      if (trk_issue_select[c]) begin
+        trk_issue_state_r = trk_state_r[c];
+        trk_issue_state_v = trk_state_v[c];
+        trk_issue_state_t = trk_state_t[c];
       end
-      if (wb_select[c]) begin
-        wb_force = trk_force[c] != 0 || host_trk_clear[c];
+      if (trk_wb_select[c]) begin
+        trk_wb_force = trk_force[c] != 0 || host_trk_clear[c];
       end
-      if (age_select[c]) begin
-        age_state_t = trk_state_t[c];
+      if (trk_age_select[c]) begin
+        trk_age_state_t = trk_state_t[c];
       end
     end
   end
@@ -662,7 +689,7 @@ module sfu_trk #(
   // aging
   always @(*) begin
     for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-      trk_age_hold[c] = trk_in_flight[c] != 0 || (trk_accept && in_update && in_index == c[TRK_INDEX_W-1:0]);
+      trk_age_hold[c] = trk_in_flight[c] != 0 || (trk_accept && trk_in_update && trk_in_index == c[TRK_INDEX_W-1:0]);
     end
   end
 
@@ -674,15 +701,15 @@ module sfu_trk #(
       .rst_n(rst_n),
       .sys_time(sys_time),
       .cfg_trk_dt_limit(cfg_trk_dt_limit),
-      .age_state_valid(trk_state_valid),
-      .age_ptr(trk_age_ptr),
-      .age_state_t(age_state_t),
-      .age_hold(trk_age_hold),
-      .age_wb_valid(loop_wb_valid),
-      .age_wb_ctrl(wb_index),
-      .age_kill(trk_age_kill)
+      .trk_age_state_valid(trk_state_valid),
+      .trk_age_ptr(trk_age_ptr),
+      .trk_age_state_t(trk_age_state_t),
+      .trk_age_hold(trk_age_hold),
+      .trk_age_wb_valid(trk_loop_wb_valid),
+      .trk_age_wb_ctrl(trk_wb_index),
+      .trk_age_kill(trk_age_kill)
   );
 
-  assign trk_busy = |trk_front_valid || |trk_slot_busy || loop_active || trk_issue_active;
+  assign trk_busy = |trk_front_valid || |trk_slot_busy || trk_loop_active || trk_issue_active;
 
 endmodule

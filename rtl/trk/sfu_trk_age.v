@@ -8,23 +8,35 @@ module sfu_trk_age #(
     parameter CTRL_COUNT = 8,
     parameter INDEX_W = 3
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [39:0] sys_time,
-    input wire [31:0] cfg_trk_dt_limit,
-    input wire [CTRL_COUNT-1:0] age_state_valid,
-    output reg [INDEX_W-1:0] age_ptr,
-    input wire [39:0] age_state_t,
-    input wire [CTRL_COUNT-1:0] age_hold,
-    input wire age_wb_valid,
-    input wire [INDEX_W-1:0] age_wb_ctrl,
-    output reg [CTRL_COUNT-1:0] age_kill
+    clk,
+    rst_n,
+    sys_time,
+    cfg_trk_dt_limit,
+    trk_age_state_valid,
+    trk_age_ptr,
+    trk_age_state_t,
+    trk_age_hold,
+    trk_age_wb_valid,
+    trk_age_wb_ctrl,
+    trk_age_kill
 );
 
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
   `include "sfu_trk.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TIME_W-1:0] sys_time;
+  input wire [DT_LIMIT_W-1:0] cfg_trk_dt_limit;
+  input wire [CTRL_COUNT-1:0] trk_age_state_valid;
+  output reg [INDEX_W-1:0] trk_age_ptr;
+  input wire [TIME_W-1:0] trk_age_state_t;
+  input wire [CTRL_COUNT-1:0] trk_age_hold;
+  input wire trk_age_wb_valid;
+  input wire [INDEX_W-1:0] trk_age_wb_ctrl;
+  output reg [CTRL_COUNT-1:0] trk_age_kill;
 
   localparam AGE_STAGES = 5;
   localparam DT_LIMIT_SHIFT = 7;
@@ -40,18 +52,18 @@ module sfu_trk_age #(
     end
   endfunction
 
-  reg [AGE_STAGES:1] age_valid;
-  reg [INDEX_W-1:0] age_ctrl[1:AGE_STAGES];
-  reg [AGE_STAGES:1] age_touched;
-  reg [TIME_W-1:0] age_now_s1;
-  reg [TIME_W-1:0] age_t_s1;
-  reg age_negative_s4;
-  reg age_negative_s5;
-  wire [INDEX_W-1:0] age_index = age_ctrl[AGE_STAGES];
-  wire [CTRL_COUNT-1:0] age_ptr_select = ctrl_select(age_ptr);
-  wire [CTRL_COUNT-1:0] age_index_select = ctrl_select(age_index);
-  wire [TIME_W-1:0] age_s3;
-  wire [TRK_LIMIT_W-1:0] age_excess_s5;
+  reg [AGE_STAGES:1] trk_age_valid;
+  reg [INDEX_W-1:0] trk_age_ctrl[1:AGE_STAGES];
+  reg [AGE_STAGES:1] trk_age_touched;
+  reg [TIME_W-1:0] trk_age_now_s1;
+  reg [TIME_W-1:0] trk_age_t_s1;
+  reg trk_age_negative_s4;
+  reg trk_age_negative_s5;
+  wire [INDEX_W-1:0] trk_age_index = trk_age_ctrl[AGE_STAGES];
+  wire [CTRL_COUNT-1:0] trk_age_ptr_select = ctrl_select(trk_age_ptr);
+  wire [CTRL_COUNT-1:0] trk_age_index_select = ctrl_select(trk_age_index);
+  wire [TIME_W-1:0] trk_age_s3;
+  wire [TRK_LIMIT_W-1:0] trk_age_excess_s5;
 
   integer s;
   integer c;
@@ -59,26 +71,26 @@ module sfu_trk_age #(
   // rotation and stage control
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      age_ptr <= {INDEX_W{1'b0}};
-      age_valid <= {AGE_STAGES{1'b0}};
-      age_touched <= {AGE_STAGES{1'b0}};
+      trk_age_ptr <= {INDEX_W{1'b0}};
+      trk_age_valid <= {AGE_STAGES{1'b0}};
+      trk_age_touched <= {AGE_STAGES{1'b0}};
     end else begin
-      age_ptr <= (age_ptr == LAST_CTRL) ? {INDEX_W{1'b0}} : age_ptr + 1'b1;
-      age_valid <= {age_valid[AGE_STAGES-1:1], |(age_state_valid & age_ptr_select)};
-      age_touched[1] <= age_wb_valid && age_wb_ctrl == age_ptr;
+      trk_age_ptr <= (trk_age_ptr == LAST_CTRL) ? {INDEX_W{1'b0}} : trk_age_ptr + 1'b1;
+      trk_age_valid <= {trk_age_valid[AGE_STAGES-1:1], |(trk_age_state_valid & trk_age_ptr_select)};
+      trk_age_touched[1] <= trk_age_wb_valid && trk_age_wb_ctrl == trk_age_ptr;
       for (s = 2; s <= AGE_STAGES; s = s + 1) begin
-        age_touched[s] <= age_touched[s-1] || (age_wb_valid && age_wb_ctrl == age_ctrl[s-1]);
+        trk_age_touched[s] <= trk_age_touched[s-1] || (trk_age_wb_valid && trk_age_wb_ctrl == trk_age_ctrl[s-1]);
       end
     end
   end
 
   always @(posedge clk) begin
-    age_ctrl[1] <= age_ptr;
-    for (s = 2; s <= AGE_STAGES; s = s + 1) age_ctrl[s] <= age_ctrl[s-1];
-    age_now_s1 <= sys_time;
-    age_t_s1 <= age_state_t;
-    age_negative_s4 <= age_s3[TIME_W-1];
-    age_negative_s5 <= age_negative_s4;
+    trk_age_ctrl[1] <= trk_age_ptr;
+    for (s = 2; s <= AGE_STAGES; s = s + 1) trk_age_ctrl[s] <= trk_age_ctrl[s-1];
+    trk_age_now_s1 <= sys_time;
+    trk_age_t_s1 <= trk_age_state_t;
+    trk_age_negative_s4 <= trk_age_s3[TIME_W-1];
+    trk_age_negative_s5 <= trk_age_negative_s4;
   end
 
   // age of the state
@@ -86,10 +98,10 @@ module sfu_trk_age #(
       .WIDTH(TIME_W)
   ) u_age (
       .clk(clk),
-      .add_a(age_now_s1),
-      .add_b(~age_t_s1),
-      .add_carry_in(1'b1),
-      .add_sum(age_s3)
+      .rng_add_a(trk_age_now_s1),
+      .rng_add_b(~trk_age_t_s1),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum(trk_age_s3)
   );
 
   // age - limit * 128 - 1 is not negative when the age is over the limit
@@ -97,21 +109,22 @@ module sfu_trk_age #(
       .WIDTH(TRK_LIMIT_W)
   ) u_age_limit (
       .clk(clk),
-      .add_a({{(TRK_LIMIT_W - TIME_W) {age_s3[TIME_W-1]}}, age_s3}),
-      .add_b(~{{(TRK_LIMIT_W - DT_LIMIT_W - DT_LIMIT_SHIFT) {1'b0}}, cfg_trk_dt_limit, {DT_LIMIT_SHIFT{1'b0}}}),
-      .add_carry_in(1'b0),
-      .add_sum(age_excess_s5)
+      .rng_add_a({{(TRK_LIMIT_W - TIME_W) {trk_age_s3[TIME_W-1]}}, trk_age_s3}),
+      .rng_add_b(~{{(TRK_LIMIT_W - DT_LIMIT_W - DT_LIMIT_SHIFT) {1'b0}}, cfg_trk_dt_limit, {DT_LIMIT_SHIFT{1'b0}}}),
+      .rng_add_carry_in(1'b0),
+      .rng_add_sum(trk_age_excess_s5)
   );
 
   // invalidate
-  wire age_expired = age_valid[AGE_STAGES] && !age_touched[AGE_STAGES] &&
-      (age_negative_s5 || !age_excess_s5[TRK_LIMIT_W-1]);
-  wire age_blocked = |(age_hold & age_index_select) || (age_wb_valid && age_wb_ctrl == age_index);
+  wire trk_age_expired = trk_age_valid[AGE_STAGES] && !trk_age_touched[AGE_STAGES] &&
+      (trk_age_negative_s5 || !trk_age_excess_s5[TRK_LIMIT_W-1]);
+  wire trk_age_blocked = |(trk_age_hold & trk_age_index_select) || (trk_age_wb_valid && trk_age_wb_ctrl == trk_age_index);
 
   always @(*) begin
-    age_kill = {CTRL_COUNT{1'b0}};
+    trk_age_kill = {CTRL_COUNT{1'b0}};
     for (c = 0; c < CTRL_COUNT; c = c + 1) begin
-      if (age_expired && !age_blocked && age_index == c[INDEX_W-1:0]) age_kill[c] = 1'b1;
+      if (trk_age_expired && !trk_age_blocked && trk_age_index == c[INDEX_W-1:0])
+        trk_age_kill[c] = 1'b1;
     end
   end
 

@@ -13,21 +13,21 @@ module sfu_trk_checker #(
     input logic rst_n,
     input logic rng_out_valid,
     input logic trk_in_ready,
-    input logic issue_fire,
-    input logic issue_free,
-    input logic [1:0] issue_kind,
-    input logic [2:0] issue_ctrl,
-    input logic [INDEX_W-1:0] issue_index,
-    input logic head_done,
-    input logic [CTRL_COUNT-1:0] loop_update_mask,
-    input logic loop_wb_valid,
-    input logic loop_wb_force,
-    input logic [INDEX_W-1:0] wb_index,
+    input logic trk_issue_fire,
+    input logic trk_issue_free,
+    input logic [1:0] trk_issue_kind,
+    input logic [2:0] trk_issue_ctrl,
+    input logic [INDEX_W-1:0] trk_issue_index,
+    input logic trk_head_done,
+    input logic [CTRL_COUNT-1:0] trk_loop_update_mask,
+    input logic trk_loop_wb_valid,
+    input logic trk_loop_wb_force,
+    input logic [INDEX_W-1:0] trk_wb_index,
     input logic [CTRL_COUNT-1:0] trk_age_kill,
     input logic [COUNT_W-1:0] trk_in_flight[CTRL_COUNT],
     input logic [COUNT_W-1:0] trk_force[CTRL_COUNT],
-    input logic front_dispatch,
-    input logic [SLOT_W-1:0] front_slot,
+    input logic trk_dispatch_s5,
+    input logic [SLOT_W-1:0] trk_slot_s5,
     input logic [SLOTS-1:0] trk_slot_busy,
     input logic [SLOTS-1:0] trk_slot_done,
     input logic [SLOTS-1:0] trk_slot_dividing,
@@ -48,21 +48,21 @@ module sfu_trk_checker #(
   // state reads stay inside the tables
   a_issue_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_fire && issue_kind != KIND_REPORT |-> int'(issue_ctrl) < CTRL_COUNT);
+      trk_issue_fire && trk_issue_kind != KIND_REPORT |-> int'(trk_issue_ctrl) < CTRL_COUNT);
 
   // no read of a controller whose update is still in the loop
   a_interlock :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_fire && issue_kind != KIND_REPORT |-> !loop_update_mask[issue_index]);
+      trk_issue_fire && trk_issue_kind != KIND_REPORT |-> !trk_loop_update_mask[trk_issue_index]);
 
   // every issued operation gives exactly one result, in issue order
   a_result_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
-      issue_fire |-> ##RESULT_LATENCY trk_result_valid);
+      trk_issue_fire |-> ##RESULT_LATENCY trk_result_valid);
 
   a_result_issued :
   assert property (@(posedge clk) disable iff (!rst_n) trk_result_valid |-> $past(
-      issue_fire, RESULT_LATENCY
+      trk_issue_fire, RESULT_LATENCY
   ));
 
   a_result_known :
@@ -73,12 +73,12 @@ module sfu_trk_checker #(
   // slots are used in order and never twice
   a_dispatch_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      front_dispatch |-> trk_slot_busy[front_slot] && !trk_slot_done[front_slot] &&
-          !trk_slot_dividing[front_slot]);
+      trk_dispatch_s5 |-> trk_slot_busy[trk_slot_s5] && !trk_slot_done[trk_slot_s5] &&
+          !trk_slot_dividing[trk_slot_s5]);
 
   a_issue_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_done || issue_free |-> trk_slot_busy[trk_issue_ptr]);
+      trk_head_done || trk_issue_free |-> trk_slot_busy[trk_issue_ptr]);
 
   // divisions start from a waiting slot while a divider is free
   a_pool_start :
@@ -108,7 +108,7 @@ module sfu_trk_checker #(
 
   // in-flight counting
   a_write_back_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) loop_wb_valid |-> trk_in_flight[wb_index] != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) trk_loop_wb_valid |-> trk_in_flight[trk_wb_index] != 0);
 
   for (genvar c = 0; c < CTRL_COUNT; c++) begin : g_ctrl
     a_age_idle :
@@ -122,10 +122,10 @@ module sfu_trk_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) !trk_busy |-> trk_slot_busy == '0);
 
   c_interlock_wait :
-  cover property (@(posedge clk) disable iff (!rst_n) head_done && !issue_fire && !issue_free);
+  cover property (@(posedge clk) disable iff (!rst_n) trk_head_done && !trk_issue_fire && !trk_issue_free);
 
   c_forced_reinit :
-  cover property (@(posedge clk) disable iff (!rst_n) loop_wb_valid && loop_wb_force);
+  cover property (@(posedge clk) disable iff (!rst_n) trk_loop_wb_valid && trk_loop_wb_force);
 
   c_age_kill :
   cover property (@(posedge clk) disable iff (!rst_n) |trk_age_kill);
@@ -145,21 +145,21 @@ bind sfu_trk sfu_trk_checker #(
     .rst_n(rst_n),
     .rng_out_valid(rng_out_valid),
     .trk_in_ready(trk_in_ready),
-    .issue_fire(issue_fire),
-    .issue_free(issue_free),
-    .issue_kind(issue_kind),
-    .issue_ctrl(issue_ctrl),
-    .issue_index(issue_index),
-    .head_done(head_done),
-    .loop_update_mask(loop_update_mask),
-    .loop_wb_valid(loop_wb_valid),
-    .loop_wb_force(loop_wb_force),
-    .wb_index(wb_index),
+    .trk_issue_fire(trk_issue_fire),
+    .trk_issue_free(trk_issue_free),
+    .trk_issue_kind(trk_issue_kind),
+    .trk_issue_ctrl(trk_issue_ctrl),
+    .trk_issue_index(trk_issue_index),
+    .trk_head_done(trk_head_done),
+    .trk_loop_update_mask(trk_loop_update_mask),
+    .trk_loop_wb_valid(trk_loop_wb_valid),
+    .trk_loop_wb_force(trk_loop_wb_force),
+    .trk_wb_index(trk_wb_index),
     .trk_age_kill(trk_age_kill),
     .trk_in_flight(trk_in_flight),
     .trk_force(trk_force),
-    .front_dispatch(front_dispatch),
-    .front_slot(front_slot),
+    .trk_dispatch_s5(trk_dispatch_s5),
+    .trk_slot_s5(trk_slot_s5),
     .trk_slot_busy(trk_slot_busy),
     .trk_slot_done(trk_slot_done),
     .trk_slot_dividing(trk_slot_dividing),
