@@ -3,12 +3,13 @@ Tracker and predictor
 
 ``sfu_trk`` keeps a range and rate filter per controller and extrapolates
 the range to the host's presentation time. We split the work in three
-parts. A front stage decides on reinitialization and starts the rate-gain
-division as soon as a command arrives, from its own copy of each
-controller's last measurement time. The command then waits in a slot until
-its division is done and issues in order into the filter loop, which reads
-the controller's state, runs three multiply-adds and writes the state back
-ten cycles later. A shared tail extrapolates to Tp and formats the result.
+parts. A front stage decides on reinitialization and queues the rate-gain
+division for the divider pool as soon as a command arrives, from its own
+copy of each controller's last measurement time. The command then waits in
+a slot until its gain is back and issues in order into the filter loop,
+which reads the controller's state, runs three multiply-adds and writes the
+state back ten cycles later. A shared tail extrapolates to Tp and formats
+the result.
 
 Filter
 ------
@@ -46,16 +47,27 @@ it (cycle 0 is the transfer from the ranging unit).
      - dt = tk − t and Tp − tk
    * - 3 to 5
      - L − dt, reinitialization decided
-   * - 5
-     - Gain division started for an update that does not reinitialize
-   * - 5 to 88
-     - Division of β × 2^40 by max(dt, 65536), 40 quotient bits at two cycles each
-   * - 89
+   * - 6
+     - Gain division handed to the pool for an update that does not reinitialize
+   * - 6 to 52
+     - Division of β × 2^40 by max(dt, 65536) in the pool, the gain back in the slot at 52
+   * - 53
      - Earliest issue into the loop
 
-The slot (``TRK_SLOTS`` = 12) is held from the transfer until the command
-issues. A prediction request or an error result needs no division and is
-ready at cycle 6, but it still issues only after every earlier command.
+The slot (``TRK_SLOTS`` = 8) is held from the transfer until the command
+issues, about 53 cycles for an update, so eight slots cover one command
+every ten cycles with room for waits on the interlock. A prediction request
+or an error result needs no division and is ready at cycle 6, but it still
+issues only after every earlier command.
+
+Divisions go to ``sfu_div_pool`` (see :doc:`rng`) with five dividers and a
+latency of 46 cycles (``TRK_DIVIDERS``, ``TRK_DIV_LATENCY``). A pointer
+walks the slots in order behind the front stage. It passes a slot that needs
+no division at once, and hands a slot's division to the pool when the pool
+is ready. At one command every ten cycles the pool is always ready, so a
+division waits only when commands arrive back to back, which the input
+handshake allows after a stall. The slot number goes to the pool as the tag
+and the quotient is written into that slot when it comes back.
 
 The loop is numbered from the issue cycle, in which the state of the
 controller is read.
@@ -79,6 +91,13 @@ controller is read.
 The term z + asr((α − 2^16) × e, 16) equals rp + asr(α × e, 16) because
 rp = z − e, so the second multiply needs only e. The operand α − 2^16 is
 the 17-bit value {1, α}.
+
+Every operand of the four products comes from three registered copies,
+each serving a third of the digit products, and e leaves the innovation
+adder in five copies, two for the range product and three for the rate
+product. The products take 8-bit digits (``TRK_PRODUCT_DIGIT_W``). With one
+register per operand and 12-bit digits the products missed the clock by up
+to 105 ps, and a pipeline stage is not an option inside the ten-cycle loop.
 
 A command for a controller with an update in L1 to L9 waits in the issue
 stage. An update issued in cycle i writes back at the end of cycle i + 9,
@@ -162,16 +181,17 @@ read across the wrap.
 Configuration
 -------------
 
-``cfg_trk_dt_limit`` and ``cfg_trk_beta`` are used by the front stage in
-cycles 3 to 5 after the transfer and ``cfg_trk_alpha`` in the issue cycle.
+``cfg_trk_dt_limit`` is used by the front stage in cycles 3 to 5 after the
+transfer, ``cfg_trk_beta`` when the division is handed to the pool and
+``cfg_trk_alpha`` in the issue cycle.
 The host changes them only while ``trk_busy`` is low. ``trk_busy`` is high
 while any command is in the front stage, a slot, the loop or the tail.
 
 Latency
 -------
 
-A range update is offered to the FIFO 104 cycles after the tracker takes
-it, and 169 cycles after the host's transfer to the ranging unit, when the
+A range update is offered to the FIFO 68 cycles after the tracker takes
+it, and 112 cycles after the host's transfer to the ranging unit, when the
 command does not wait on the interlock. A reinitialization or an error
 result takes 21 cycles in the tracker. At one command every ten cycles the
 interlock never adds a wait, because an update stays in the loop for
@@ -190,12 +210,17 @@ and eight controllers, every error status, the dt cases (first measurement,
 dt ≤ 0, dt below 65536, dt at and just over the limit), saturation of tof,
 r, v and pr, prediction masks (empty, full, random), bursts, clears in
 both units, aging with positive and negative ages, and a reset in
-mid-traffic followed by a command in the first cycle after it. It was run
-with 1, 2, 3, 5 and 8 controllers and N of 256, 512 and 1,024, from reset
-and from a random initial state. A clear while more than one update for the
+mid-traffic followed by a command in the first cycle after it. The
+regression runs it with eight controllers (``rngtrk_unit_8``), one
+controller at N = 256 (``rngtrk_unit_1``) and five controllers from a random
+initial state (``rngtrk_unit_random``). A clear while more than one update for the
 same controller is in flight is not compared with the model, because the
 model applies a clear at a command boundary. The bound checkers
 ``sfu_rng_checker`` and ``sfu_trk_checker`` are listed in ``rtl/rng/checkers.f``
 and ``rtl/trk/checkers.f``. The tracker checker asserts the interlock, one
 result per issued operation at the fixed latency, slot use in order and
-the in-flight counts.
+the in-flight counts. On the divider pool it asserts that a division starts
+only from a waiting slot while the pool is ready, that every division
+returns exactly once, ``TRK_DIV_LATENCY`` cycles after its start, to the
+slot that started it, and that no slot is marked done while it still
+waits for its gain.
