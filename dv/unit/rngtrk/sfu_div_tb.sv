@@ -73,7 +73,9 @@ module sfu_div_tb;
   function automatic bit [DEN_W-1:0] pick_denominator();
     bit [DEN_W-1:0] value;
     int shift;
-    case ($urandom_range(5))
+    case ($urandom_range(
+        5
+    ))
       0: value = 1;
       1: value = '1;
       2: value = DEN_W'(1) << $urandom_range(DEN_W - 1);
@@ -90,7 +92,9 @@ module sfu_div_tb;
     bit [127:0] edge_value;
     bit [NUM_W-1:0] value;
     edge_value = 128'(denominator) << QUOT_W;
-    case ($urandom_range(7))
+    case ($urandom_range(
+        7
+    ))
       0: value = NUM_W'(edge_value - 1);
       1: value = NUM_W'(edge_value);
       2: value = '0;
@@ -124,20 +128,30 @@ module sfu_div_tb;
     end
   end
 
+  // Stimulus changes and ready is read on the falling edge, away from the
+  // rising edge at which the pool takes a start, so that no simulator can
+  // order the two differently.
   task automatic divide(bit [NUM_W-1:0] numerator, bit [DEN_W-1:0] denominator);
-    pool_start <= 1'b1;
-    pool_tag <= TAG_W'(started);
-    pool_numerator <= numerator;
-    pool_denominator <= denominator;
-    @(posedge clk);
+    @(negedge clk);
+    pool_start = 1'b1;
+    pool_tag = TAG_W'(started);
+    pool_numerator = numerator;
+    pool_denominator = denominator;
     while (!pool_ready) begin
       waits++;
-      @(posedge clk);
+      @(negedge clk);
     end
     pending.push_back(reference(numerator, denominator, TAG_W'(started)));
     if (pending[$].overflow) overflows++;
     started++;
-    pool_start <= 1'b0;
+  endtask
+
+  task automatic pause(int cycles);
+    if (cycles > 0) begin
+      @(negedge clk);
+      pool_start = 1'b0;
+      repeat (cycles - 1) @(negedge clk);
+    end
   endtask
 
   initial begin
@@ -150,8 +164,9 @@ module sfu_div_tb;
     for (int n = 0; n < DIVISIONS; n++) begin
       denominator = pick_denominator();
       divide(pick_numerator(denominator), denominator);
-      if (n >= DIVISIONS / 4) repeat ($urandom_range(12)) @(posedge clk);
+      if (n >= DIVISIONS / 4) pause($urandom_range(12));
     end
+    pause(1);
 
     repeat (4 * QUOT_W + 20) @(posedge clk);
     if (pending.size() != 0) begin
