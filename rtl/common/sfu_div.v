@@ -48,9 +48,7 @@ module sfu_div #(
   // low chunk of each candidate, with its carry
   reg [CHUNK_W:0] div_low_s1[1:3];
 
-  // verilator lint_off UNUSEDSIGNAL
   wire [EXT_W-1:0] div_numerator_ext = {{(EXT_W - NUM_W) {1'b0}}, div_numerator};
-  // verilator lint_on UNUSEDSIGNAL
   wire div_preparing = div_step == {STEP_W{1'b0}};
   wire [PART_W-1:0] div_shifted = {div_partial, div_bits[SHIFT_W-1-:2]};
 
