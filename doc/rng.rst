@@ -75,8 +75,9 @@ missed the clock. These two products therefore take 8-bit digits
 keep two more copies of their sum (``RNG_INTERVAL_COPIES`` = 3 in all), and
 each copy serves two of the other operand's digits, so no register drives
 more than half of a product. The third product had the same problem with
-its drift operand, so the drift register and the spread adder keep
-``RNG_DRIFT_COPIES`` = 3 copies, one per digit of the other operand.
+its drift operand, so it takes 8-bit digits too, and the drift register
+and the spread adder keep ``RNG_DRIFT_COPIES`` = 3 copies, each serving a
+third of the other operand's digits.
 
 The factor N × 32 is a power of two and is placed as low zero bits of the
 drift operand, so the third product is 2D (16 bits, signed) times the

@@ -189,9 +189,10 @@ module sfu_rng #(
   reg [DRIFT2_W-1:0] rng_drift2_s6;
   reg [DRIFT2_W-1:0] rng_drift2_s7;
   reg [DRIFT2_W-1:0] rng_drift2_s8;
-  // The drift and the spread come in one copy per digit of the other operand
-  // of the third product, because a single register missed the clock behind
-  // that fan-out. The attribute keeps synthesis from merging the copies.
+  // The drift and the spread come in three copies, each serving a third of
+  // the digits of the other operand of the third product, because a single
+  // register missed the clock behind that fan-out. The attribute keeps
+  // synthesis from merging the copies.
   (* keep *) reg [RNG_DRIFT_COPIES*DRIFT2_W-1:0] rng_drift2_s9;
   reg [INTERVAL_DELAY-1:0] rng_interval_err_pipe;
 
@@ -480,6 +481,7 @@ module sfu_rng #(
       .B_W(RNG_SPREAD_W),
       .ADDENDS(2),
       .WIDTH(RNG_NUM_W),
+      .DIGIT_W(RNG_PRODUCT_DIGIT_W),
       .COPIES(RNG_DRIFT_COPIES)
   ) u_numerator (
       .clk(clk),
