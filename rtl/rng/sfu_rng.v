@@ -1,56 +1,56 @@
 // Ranging arithmetic, asymmetric double-sided two-way ranging.
 // We look up the three local timestamps, form the four intervals, the
 // denominator and the drift-corrected numerator in a fixed pipeline, and
-// divide in one of RNG_SLOTS multi-cycle dividers taken in turn. Every
-// command holds its slot from acceptance until the tracker takes it, so
-// results leave strictly in acceptance order. We take at most one command
-// every RNG_CMD_SPACING cycles, the rate of the tracker's update loop.
+// hand the division to a small pool of dividers. Every command holds its
+// slot from acceptance until the tracker takes it, so results leave strictly
+// in acceptance order. We take at most one command every RNG_CMD_SPACING
+// cycles, the rate of the tracker's update loop.
 
 module sfu_rng #(
     parameter FFT_N = 1024,
     parameter CTRL_COUNT = 8
 ) (
-    input wire clk,
-    input wire rst_n,
+    clk,
+    rst_n,
 
     // host command stream
-    input wire host_cmd_valid,
-    output wire rng_cmd_ready,
-    input wire host_cmd_type,
-    input wire [2:0] host_cmd_ctrl,
-    input wire [CTRL_COUNT-1:0] host_cmd_mask,
-    input wire [7:0] host_cmd_poll_tag,
-    input wire [7:0] host_cmd_reply_tag,
-    input wire [7:0] host_cmd_final_tag,
-    input wire [39:0] host_cmd_rx1,
-    input wire [39:0] host_cmd_tx2,
-    input wire [39:0] host_cmd_rx3,
-    input wire [39:0] host_cmd_tp,
+    host_cmd_valid,
+    rng_cmd_ready,
+    host_cmd_type,
+    host_cmd_ctrl,
+    host_cmd_mask,
+    host_cmd_poll_tag,
+    host_cmd_reply_tag,
+    host_cmd_final_tag,
+    host_cmd_rx1,
+    host_cmd_tx2,
+    host_cmd_rx3,
+    host_cmd_tp,
 
     // timestamp lookup
-    output wire rng_lookup_valid,
-    output wire [7:0] rng_lookup_tx1_tag,
-    output wire [7:0] rng_lookup_rx2_tag,
-    output wire [7:0] rng_lookup_tx3_tag,
-    input wire [39:0] tsu_lookup_tx1_time,
-    input wire tsu_lookup_tx1_hit,
-    input wire [39:0] tsu_lookup_rx2_time,
-    input wire [15:0] tsu_lookup_rx2_drift2,
-    input wire tsu_lookup_rx2_hit,
-    input wire [39:0] tsu_lookup_tx3_time,
-    input wire tsu_lookup_tx3_hit,
+    rng_lookup_valid,
+    rng_lookup_tx1_tag,
+    rng_lookup_rx2_tag,
+    rng_lookup_tx3_tag,
+    tsu_lookup_tx1_time,
+    tsu_lookup_tx1_hit,
+    tsu_lookup_rx2_time,
+    tsu_lookup_rx2_drift2,
+    tsu_lookup_rx2_hit,
+    tsu_lookup_tx3_time,
+    tsu_lookup_tx3_hit,
 
     // to the tracker
-    output wire rng_out_valid,
-    input wire trk_in_ready,
-    output wire rng_out_type,
-    output wire [3:0] rng_out_status,
-    output wire [2:0] rng_out_ctrl,
-    output wire [CTRL_COUNT-1:0] rng_out_mask,
-    output wire [7:0] rng_out_tag,
-    output wire [23:0] rng_out_tof,
-    output wire [39:0] rng_out_tk,
-    output wire [39:0] rng_out_tp
+    rng_out_valid,
+    trk_in_ready,
+    rng_out_type,
+    rng_out_status,
+    rng_out_ctrl,
+    rng_out_mask,
+    rng_out_tag,
+    rng_out_tof,
+    rng_out_tk,
+    rng_out_tp
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -58,11 +58,62 @@ module sfu_rng #(
   // verilator lint_on UNUSEDPARAM
   `include "sfu_rng.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // host command stream
+  input wire host_cmd_valid;
+  output wire rng_cmd_ready;
+  input wire host_cmd_type;
+  input wire [CTRL_ID_W-1:0] host_cmd_ctrl;
+  input wire [CTRL_COUNT-1:0] host_cmd_mask;
+  input wire [TAG_W-1:0] host_cmd_poll_tag;
+  input wire [TAG_W-1:0] host_cmd_reply_tag;
+  input wire [TAG_W-1:0] host_cmd_final_tag;
+  input wire [TIME_W-1:0] host_cmd_rx1;
+  input wire [TIME_W-1:0] host_cmd_tx2;
+  input wire [TIME_W-1:0] host_cmd_rx3;
+  input wire [TIME_W-1:0] host_cmd_tp;
+
+  // timestamp lookup
+  output wire rng_lookup_valid;
+  output wire [TAG_W-1:0] rng_lookup_tx1_tag;
+  output wire [TAG_W-1:0] rng_lookup_rx2_tag;
+  output wire [TAG_W-1:0] rng_lookup_tx3_tag;
+  input wire [TIME_W-1:0] tsu_lookup_tx1_time;
+  input wire tsu_lookup_tx1_hit;
+  input wire [TIME_W-1:0] tsu_lookup_rx2_time;
+  input wire [DRIFT2_W-1:0] tsu_lookup_rx2_drift2;
+  input wire tsu_lookup_rx2_hit;
+  input wire [TIME_W-1:0] tsu_lookup_tx3_time;
+  input wire tsu_lookup_tx3_hit;
+
+  // to the tracker
+  output wire rng_out_valid;
+  input wire trk_in_ready;
+  output wire rng_out_type;
+  output wire [RES_STATUS_W-1:0] rng_out_status;
+  output wire [CTRL_ID_W-1:0] rng_out_ctrl;
+  output wire [CTRL_COUNT-1:0] rng_out_mask;
+  output wire [TAG_W-1:0] rng_out_tag;
+  output wire [TOF_W-1:0] rng_out_tof;
+  output wire [TIME_W-1:0] rng_out_tk;
+  output wire [TIME_W-1:0] rng_out_tp;
+
   localparam integer LAST_SLOT_INDEX = RNG_SLOTS - 1;
   localparam [RNG_SLOT_W-1:0] LAST_SLOT = LAST_SLOT_INDEX[RNG_SLOT_W-1:0];
   localparam NUM_DELAY = 2;
   localparam DEN_DELAY = 6;
   localparam INTERVAL_DELAY = 10;
+
+  // One-hot slot select, so that no read passes the last slot.
+  function [RNG_SLOTS-1:0] slot_select;
+    input [RNG_SLOT_W-1:0] slot;
+    integer i;
+    begin
+      for (i = 0; i < RNG_SLOTS; i = i + 1) slot_select[i] = slot == i[RNG_SLOT_W-1:0];
+    end
+  endfunction
 
   // slot state
   reg rng_running;
@@ -138,12 +189,16 @@ module sfu_rng #(
   reg [DRIFT2_W-1:0] rng_drift2_s6;
   reg [DRIFT2_W-1:0] rng_drift2_s7;
   reg [DRIFT2_W-1:0] rng_drift2_s8;
-  reg [DRIFT2_W-1:0] rng_drift2_s9;
+  // The drift and the spread come in three copies, each serving a third of
+  // the digits of the other operand of the third product, because a single
+  // register missed the clock behind that fan-out. The attribute keeps
+  // synthesis from merging the copies.
+  (* keep *) reg [RNG_DRIFT_COPIES*DRIFT2_W-1:0] rng_drift2_s9;
   reg [INTERVAL_DELAY-1:0] rng_interval_err_pipe;
 
   wire [RNG_SUM_W-1:0] rng_sum_a_s7;
   wire [RNG_SUM_W-1:0] rng_sum_b_s7;
-  wire [RNG_SPREAD_W-1:0] rng_spread_s9;
+  wire [RNG_DRIFT_COPIES*RNG_SPREAD_W-1:0] rng_spread_s9;
   wire [RNG_SPREAD_W-1:0] rng_den_s9;
   wire [RNG_NUM_W-1:0] rng_ab_s9;
   wire [RNG_NUM_W-1:0] rng_cd_s9;
@@ -152,6 +207,17 @@ module sfu_rng #(
   reg [RNG_SPREAD_W-1:0] rng_den_pipe[0:DEN_DELAY-1];
   reg [DEN_DELAY-1:0] rng_den_zero_pipe;
   reg [NUM_DELAY-1:0] rng_negative_pipe;
+
+  // divider pool results
+  // Divisions come at least RNG_CMD_SPACING cycles apart, so the pool always
+  // has a free divider and its ready flag is only checked.
+  // verilator lint_off UNUSEDSIGNAL
+  wire rng_div_ready_s15;
+  // verilator lint_on UNUSEDSIGNAL
+  wire rng_div_done_s43;
+  wire [RNG_SLOT_W-1:0] rng_div_slot_s43;
+  wire [RNG_QUOT_W-1:0] rng_quotient_s43;
+  wire rng_overflow_s43;
 
   wire rng_accept = host_cmd_valid && rng_cmd_ready;
   wire rng_out_fire = rng_out_valid && trk_in_ready;
@@ -271,10 +337,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_ra (
       .clk(clk),
-      .add_a(rng_rx2_s3),
-      .add_b(~rng_tx1_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_ra_copy_s5, rng_ra_s5})
+      .rng_add_a(rng_rx2_s3),
+      .rng_add_b(~rng_tx1_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_ra_copy_s5, rng_ra_s5})
   );
 
   sfu_rng_add #(
@@ -282,10 +348,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_da (
       .clk(clk),
-      .add_a(rng_tx3_s3),
-      .add_b(~rng_rx2_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_da_copy_s5, rng_da_s5})
+      .rng_add_a(rng_tx3_s3),
+      .rng_add_b(~rng_rx2_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_da_copy_s5, rng_da_s5})
   );
 
   sfu_rng_add #(
@@ -293,10 +359,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_rb (
       .clk(clk),
-      .add_a(rng_rx3_s3),
-      .add_b(~rng_tx2_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_rb_copy_s5, rng_rb_s5})
+      .rng_add_a(rng_rx3_s3),
+      .rng_add_b(~rng_tx2_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_rb_copy_s5, rng_rb_s5})
   );
 
   sfu_rng_add #(
@@ -304,10 +370,10 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES)
   ) u_db (
       .clk(clk),
-      .add_a(rng_tx2_s3),
-      .add_b(~rng_rx1_s3),
-      .add_carry_in(1'b1),
-      .add_sum({rng_db_copy_s5, rng_db_s5})
+      .rng_add_a(rng_tx2_s3),
+      .rng_add_b(~rng_rx1_s3),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum({rng_db_copy_s5, rng_db_s5})
   );
 
   // An interval is valid only when its upper bits are all zero, which
@@ -325,7 +391,7 @@ module sfu_rng #(
     rng_drift2_s6 <= rng_drift2_s5;
     rng_drift2_s7 <= rng_drift2_s6;
     rng_drift2_s8 <= rng_drift2_s7;
-    rng_drift2_s9 <= rng_drift2_s8;
+    rng_drift2_s9 <= {RNG_DRIFT_COPIES{rng_drift2_s8}};
     rng_interval_err_pipe <= {rng_interval_err_pipe[INTERVAL_DELAY-2:0], rng_interval_err_s5};
   end
 
@@ -334,41 +400,42 @@ module sfu_rng #(
       .WIDTH(RNG_SUM_W)
   ) u_sum_a (
       .clk(clk),
-      .add_a({2'b00, rng_ra_s5[INTERVAL_W-1:0]}),
-      .add_b({2'b00, rng_da_s5[INTERVAL_W-1:0]}),
-      .add_carry_in(1'b0),
-      .add_sum(rng_sum_a_s7)
+      .rng_add_a({2'b00, rng_ra_s5[INTERVAL_W-1:0]}),
+      .rng_add_b({2'b00, rng_da_s5[INTERVAL_W-1:0]}),
+      .rng_add_carry_in(1'b0),
+      .rng_add_sum(rng_sum_a_s7)
   );
 
   sfu_rng_add #(
       .WIDTH(RNG_SUM_W)
   ) u_sum_b (
       .clk(clk),
-      .add_a({2'b00, rng_rb_s5[INTERVAL_W-1:0]}),
-      .add_b({2'b00, rng_db_s5[INTERVAL_W-1:0]}),
-      .add_carry_in(1'b0),
-      .add_sum(rng_sum_b_s7)
+      .rng_add_a({2'b00, rng_rb_s5[INTERVAL_W-1:0]}),
+      .rng_add_b({2'b00, rng_db_s5[INTERVAL_W-1:0]}),
+      .rng_add_carry_in(1'b0),
+      .rng_add_sum(rng_sum_b_s7)
   );
 
   // spread Ra + Da - Rb - Db and denominator
   sfu_rng_add #(
-      .WIDTH(RNG_SPREAD_W)
+      .WIDTH (RNG_SPREAD_W),
+      .COPIES(RNG_DRIFT_COPIES)
   ) u_spread (
       .clk(clk),
-      .add_a({1'b0, rng_sum_a_s7}),
-      .add_b(~{1'b0, rng_sum_b_s7}),
-      .add_carry_in(1'b1),
-      .add_sum(rng_spread_s9)
+      .rng_add_a({1'b0, rng_sum_a_s7}),
+      .rng_add_b(~{1'b0, rng_sum_b_s7}),
+      .rng_add_carry_in(1'b1),
+      .rng_add_sum(rng_spread_s9)
   );
 
   sfu_rng_add #(
       .WIDTH(RNG_SPREAD_W)
   ) u_den (
       .clk(clk),
-      .add_a({1'b0, rng_sum_a_s7}),
-      .add_b({1'b0, rng_sum_b_s7}),
-      .add_carry_in(1'b0),
-      .add_sum(rng_den_s9)
+      .rng_add_a({1'b0, rng_sum_a_s7}),
+      .rng_add_b({1'b0, rng_sum_b_s7}),
+      .rng_add_carry_in(1'b0),
+      .rng_add_sum(rng_den_s9)
   );
 
   // The intervals come straight from the adder registers, whose fan-out
@@ -384,11 +451,11 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES - 1)
   ) u_product_ab (
       .clk(clk),
-      .mac_a({1'b0, rng_ra_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_ra_copy_s5[0+:INTERVAL_W]}),
-      .mac_b({1'b0, rng_rb_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_rb_copy_s5[0+:INTERVAL_W]}),
-      .mac_addends({RNG_NUM_W{1'b0}}),
-      .mac_carry_in(1'b0),
-      .mac_result(rng_ab_s9)
+      .rng_mac_a({1'b0, rng_ra_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_ra_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_b({1'b0, rng_rb_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_rb_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_addends({RNG_NUM_W{1'b0}}),
+      .rng_mac_carry_in(1'b0),
+      .rng_mac_result(rng_ab_s9)
   );
 
   sfu_rng_mac #(
@@ -400,11 +467,11 @@ module sfu_rng #(
       .COPIES(RNG_INTERVAL_COPIES - 1)
   ) u_product_cd (
       .clk(clk),
-      .mac_a({1'b0, rng_da_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_da_copy_s5[0+:INTERVAL_W]}),
-      .mac_b({1'b0, rng_db_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_db_copy_s5[0+:INTERVAL_W]}),
-      .mac_addends({RNG_NUM_W{1'b0}}),
-      .mac_carry_in(1'b0),
-      .mac_result(rng_cd_s9)
+      .rng_mac_a({1'b0, rng_da_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_da_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_b({1'b0, rng_db_copy_s5[TIME_W+:INTERVAL_W], 1'b0, rng_db_copy_s5[0+:INTERVAL_W]}),
+      .rng_mac_addends({RNG_NUM_W{1'b0}}),
+      .rng_mac_carry_in(1'b0),
+      .rng_mac_result(rng_cd_s9)
   );
 
   // Num = Ra*Rb - Da*Db + D2*(N*32)*spread, the power-of-two factor N*32
@@ -413,14 +480,23 @@ module sfu_rng #(
       .A_W(RNG_DRIFT_W),
       .B_W(RNG_SPREAD_W),
       .ADDENDS(2),
-      .WIDTH(RNG_NUM_W)
+      .WIDTH(RNG_NUM_W),
+      .DIGIT_W(RNG_PRODUCT_DIGIT_W),
+      .COPIES(RNG_DRIFT_COPIES)
   ) u_numerator (
       .clk(clk),
-      .mac_a({rng_drift2_s9, {RNG_DRIFT_SHIFT{1'b0}}}),
-      .mac_b(rng_spread_s9),
-      .mac_addends({~rng_cd_s9, rng_ab_s9}),
-      .mac_carry_in(1'b1),
-      .mac_result(rng_num_s13)
+      .rng_mac_a({
+        rng_drift2_s9[2*DRIFT2_W+:DRIFT2_W],
+        {RNG_DRIFT_SHIFT{1'b0}},
+        rng_drift2_s9[DRIFT2_W+:DRIFT2_W],
+        {RNG_DRIFT_SHIFT{1'b0}},
+        rng_drift2_s9[0+:DRIFT2_W],
+        {RNG_DRIFT_SHIFT{1'b0}}
+      }),
+      .rng_mac_b(rng_spread_s9),
+      .rng_mac_addends({~rng_cd_s9, rng_ab_s9}),
+      .rng_mac_carry_in(1'b1),
+      .rng_mac_result(rng_num_s13)
   );
 
   // magnitude
@@ -428,10 +504,10 @@ module sfu_rng #(
       .WIDTH(RNG_NUM_W)
   ) u_magnitude (
       .clk(clk),
-      .add_a(rng_num_s13 ^ {RNG_NUM_W{rng_num_s13[RNG_NUM_W-1]}}),
-      .add_b({RNG_NUM_W{1'b0}}),
-      .add_carry_in(rng_num_s13[RNG_NUM_W-1]),
-      .add_sum(rng_num_abs_s15)
+      .rng_add_a(rng_num_s13 ^ {RNG_NUM_W{rng_num_s13[RNG_NUM_W-1]}}),
+      .rng_add_b({RNG_NUM_W{1'b0}}),
+      .rng_add_carry_in(rng_num_s13[RNG_NUM_W-1]),
+      .rng_add_sum(rng_num_abs_s15)
   );
 
   integer d;
@@ -442,35 +518,39 @@ module sfu_rng #(
     rng_negative_pipe <= {rng_negative_pipe[NUM_DELAY-2:0], rng_num_s13[RNG_NUM_W-1]};
   end
 
-  // dividers taken in turn
+  // divider pool
+  sfu_div_pool #(
+      .NUM_W(RNG_DIVIDEND_W),
+      .DEN_W(RNG_SPREAD_W),
+      .QUOT_W(RNG_QUOT_W),
+      .TAG_W(RNG_SLOT_W),
+      .DIVIDERS(RNG_DIVIDERS)
+  ) u_div_pool (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pool_start(rng_divide_s15),
+      .pool_ready(rng_div_ready_s15),
+      .pool_tag(rng_slot_s15),
+      .pool_numerator({rng_num_abs_s15, {TOF_FRAC_W{1'b0}}}),
+      .pool_denominator(rng_den_pipe[DEN_DELAY-1]),
+      .pool_done(rng_div_done_s43),
+      .pool_done_tag(rng_div_slot_s43),
+      .pool_quotient(rng_quotient_s43),
+      .pool_overflow(rng_overflow_s43)
+  );
+
+  // signed and saturated time of flight
+  wire rng_negative_s43 = |(rng_slot_negative & slot_select(rng_div_slot_s43));
+  wire [TOF_W-1:0] rng_magnitude_s43 = {1'b0, rng_quotient_s43};
+  wire [TOF_W-1:0] rng_tof_s43 = rng_overflow_s43 ? (rng_negative_s43 ? RNG_TOF_MIN : RNG_TOF_MAX) :
+      (rng_negative_s43 ? ~rng_magnitude_s43 + 1'b1 : rng_magnitude_s43);
+
+  // slot control
   genvar k;
   generate
     for (k = 0; k < RNG_SLOTS; k = k + 1) begin : g_slot
-      wire div_start = rng_divide_s15 && rng_slot_s15 == k;
-      wire div_done;
-      wire [RNG_QUOT_W-1:0] div_quotient;
-      wire div_overflow;
-      wire negative = rng_slot_negative[k];
-      wire [TOF_W-1:0] magnitude = {1'b0, div_quotient};
-      wire [TOF_W-1:0] tof = div_overflow ? (negative ? RNG_TOF_MIN : RNG_TOF_MAX) :
-          (negative ? ~magnitude + 1'b1 : magnitude);
+      wire rng_slot_returned_s43 = rng_slot_dividing[k] && rng_div_done_s43 && rng_div_slot_s43 == k;
 
-      sfu_rng_div #(
-          .NUM_W (RNG_DIVIDEND_W),
-          .DEN_W (RNG_SPREAD_W),
-          .QUOT_W(RNG_QUOT_W)
-      ) u_div (
-          .clk(clk),
-          .rst_n(rst_n),
-          .div_start(div_start),
-          .div_numerator({rng_num_abs_s15, {TOF_FRAC_W{1'b0}}}),
-          .div_denominator(rng_den_pipe[DEN_DELAY-1]),
-          .div_done(div_done),
-          .div_quotient(div_quotient),
-          .div_overflow(div_overflow)
-      );
-
-      // slot control
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           rng_slot_busy[k] <= 1'b0;
@@ -486,7 +566,7 @@ module sfu_rng #(
           if (rng_valid_s15 && rng_slot_s15 == k) begin
             rng_slot_done[k] <= !rng_divide_s15;
             rng_slot_dividing[k] <= rng_divide_s15;
-          end else if (rng_slot_dividing[k] && div_done) begin
+          end else if (rng_slot_returned_s43) begin
             rng_slot_done[k] <= 1'b1;
             rng_slot_dividing[k] <= 1'b0;
           end else if (rng_out_fire && rng_out_ptr == k) begin
@@ -511,8 +591,8 @@ module sfu_rng #(
           rng_slot_status[k] <= rng_range_s15 ? rng_status_s15 : ST_OK;
           rng_slot_negative[k] <= rng_negative_s15;
           rng_slot_tof[k] <= {TOF_W{1'b0}};
-        end else if (rng_slot_dividing[k] && div_done) begin
-          rng_slot_tof[k] <= tof;
+        end else if (rng_slot_returned_s43) begin
+          rng_slot_tof[k] <= rng_tof_s43;
         end
       end
     end
