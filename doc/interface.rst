@@ -322,7 +322,7 @@ For a command with status ``OK``, z = tof, tk = rx2 and dt = s40(tk − t).
   the command's Tp.
 
 A state is invalidated when its age s40(system time − t) becomes negative
-or exceeds L, within CTRL_COUNT + 4 cycles of that moment, so a controller
+or exceeds L, within CTRL_COUNT + 5 cycles of that moment, so a controller
 that was silent for seconds is never filtered across the wrap of the
 system time. ``TRK_DT_LIMIT`` must be below 2^31.
 

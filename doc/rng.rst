@@ -6,7 +6,8 @@ asymmetric double-sided two-way ranging formula, corrected for the drift of
 the anchor's RX timestamp. It looks up the three local timestamps in the
 timestamp unit, forms the four intervals, the denominator and the numerator
 in a fixed pipeline, and hands the division to a pool of three dividers.
-The tracker uses the same pool for its gain division. Prediction requests
+The tracker has a pool of its own for its gain division, built from the same
+module. Prediction requests
 travel through the same slots without any arithmetic, so the tracker sees
 every command in acceptance order.
 

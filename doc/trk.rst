@@ -194,8 +194,13 @@ A range update is offered to the FIFO 68 cycles after the tracker takes
 it, and 112 cycles after the host's transfer to the ranging unit, when the
 command does not wait on the interlock. A reinitialization or an error
 result takes 21 cycles in the tracker. At one command every ten cycles the
-interlock never adds a wait, because an update stays in the loop for
-exactly ten cycles. The unit testbench measures the latency of every range
+interlock never delays a range update, because an update stays in the loop
+for exactly ten cycles. It can delay a prediction request that follows an
+update of the same controller by up to nine cycles, for example a
+``PREDICT_REQ`` taken ten cycles after a range command of controller 0,
+whose controller-0 step waits for that update's write-back. That costs the
+next range command nothing, because the prediction's last step is done
+before the next update is ready. The unit testbench measures the latency of every range
 result against the 190-cycle budget, including bursts of eight commands ten
 cycles apart for one controller and with prediction requests between them.
 
