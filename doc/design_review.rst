@@ -4,8 +4,12 @@ Design review
 The architecture was reviewed before the RTL was written, by reviewers who
 saw only the requirements and the plan. They worked concrete cases through
 it and reported the faults they could show. A second review of the plan
-added six cases. The table keeps each failing case, its severity, the fix
-that went into the design and the test or run that covers it.
+added six cases. A third review covered the changes made later for timing
+and area: the pooled dividers of the ranging unit and the tracker, the
+deeper accumulator pipeline and the ten-cycle butterfly. It showed no fault
+in the accumulator or the engine and three in the documents of the pools
+(18 to 20). The table keeps each failing case, its severity, the fix that
+went into the design and the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -154,3 +158,32 @@ that went into the design and the test or run that covers it.
      - medium
      - The presentation time is captured with each command.
      - ``ranging_burst_n256``.
+   * - 18
+     - The ranging document said the tracker divides in the ranging unit's
+       pool of three. Read that way, a tracker division handed over 50
+       cycles after a command finds all three dividers busy with the
+       commands taken at 10, 20 and 30, and the command taken at 40 reaches
+       its start with no free divider and no way to wait.
+     - low
+     - The tracker has a pool of five of its own, built from the same
+       module, and the document says so.
+     - ``div_pool_rng``, ``div_pool_trk`` and ``rngtrk_unit_8``, with the
+       checkers asserting that the pool is ready at every start.
+   * - 19
+     - The tracker document said the interlock never adds a wait. A
+       prediction request taken ten cycles after a range update of
+       controller 0 waits up to nine cycles for that update's write-back.
+     - low
+     - The document states the wait, which delays no range update.
+     - ``rngtrk_unit_8`` (bursts for one controller with prediction
+       requests between) and ``predict_latency_n256``.
+   * - 20
+     - The interface bounded the invalidation of an aged state at
+       CTRL_COUNT + 4 cycles and the tracker document at CTRL_COUNT + 5.
+       With one controller the tracker takes six cycles, so a check written
+       to the interface fails.
+     - low
+     - The interface states CTRL_COUNT + 5 cycles, the rotation plus the
+       five stages of the age pipeline.
+     - ``rngtrk_unit_8`` and ``rngtrk_unit_1`` (aging, checked against
+       CTRL_COUNT + 5).
