@@ -157,6 +157,12 @@ Ports
      - 1
      - Returns the banks to acquisition.
 
+The unit takes ``cfg_det_factor``, ``cfg_drift_ratio`` and
+``cfg_marker_frac`` through registers of its own, which keeps the host's
+registers off the paths into our multipliers, and the correlator counts the
+−1 chips of ``host_code`` two cycles late. These settings and the code must
+therefore change only between frames.
+
 Normal operation
 ----------------
 
@@ -178,6 +184,10 @@ older half of the taps in the first cycle and the newer half in the second,
 each through one 128-input ternary adder tree per component at N = 1,024.
 The trees register every two adder levels, so a tree has four stages. The
 halves are added and the magnitude is taken as max + min/2 of \|I\| and \|Q\|.
+A −1 tap enters its tree as the complement of the chip, which is one less
+than its negation, so the count of −1 chips in ``host_code`` is added where
+the halves join. This keeps the half select, which drives every tap, clear
+of a negation.
 An output belongs to chip phase p, the index modulo N/4 of the newest chip
 in its window, and a window that lines up with a symbol starts at sample
 4(p + 1) modulo N.
@@ -219,7 +229,8 @@ We keep the top 15 bits of both tracked correlations and form
 c(j)·conj(c(j−1)) with four-stage multipliers. The first K products, each
 shifted right by 4, are summed, and an iterative CORDIC gives the angle a in
 turns scaled by 2^20 in 40 cycles (one micro-rotation every two cycles, the
-shift in the first and the add in the second). The step a·2^8/N (an
+shift and the add of the low byte in the first and the rest of the add in
+the second). The step a·2^8/N (an
 arithmetic shift) is added to the NCO word with ``acq_nco_add``. The step is in turns per sample
 scaled by 2^28, so a remote clock 20 ppm fast at 6.5 GHz gives a step near
 +34,900.

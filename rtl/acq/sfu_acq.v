@@ -119,6 +119,26 @@ module sfu_acq #(
     end
   end
 
+  // local copies of settings
+  // The host registers lie across the block from our multipliers, so we
+  // take each setting through a register here. A setting changes only
+  // between frames, which leaves the cycle of lag unseen.
+  reg [FACTOR_W-1:0] acq_det_factor;
+  reg [DRIFT_RATIO_W-1:0] acq_drift_ratio;
+  reg [FACTOR_W-1:0] acq_marker_frac;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_det_factor  <= {FACTOR_W{1'b0}};
+      acq_drift_ratio <= {DRIFT_RATIO_W{1'b0}};
+      acq_marker_frac <= {FACTOR_W{1'b0}};
+    end else begin
+      acq_det_factor  <= cfg_det_factor;
+      acq_drift_ratio <= cfg_drift_ratio;
+      acq_marker_frac <= cfg_marker_frac;
+    end
+  end
+
   // correlator
   wire acq_corr_valid;
   wire [ACQ_PHASE_W-1:0] acq_corr_phase;
@@ -167,7 +187,7 @@ module sfu_acq #(
       .rst_n(rst_n),
       .acq_det_restart(acq_ctrl_restart),
       .acq_det_allow(acq_ctrl_det_allow),
-      .cfg_det_factor(cfg_det_factor),
+      .cfg_det_factor(acq_det_factor),
       .cfg_det_symbols(cfg_det_symbols),
       .acq_corr_valid(acq_corr_valid),
       .acq_corr_phase(acq_corr_phase),
@@ -201,7 +221,7 @@ module sfu_acq #(
       .rst_n(rst_n),
       .acq_cfo_restart(acq_ctrl_restart),
       .cfg_cfo_symbols(cfg_cfo_symbols),
-      .cfg_marker_frac(cfg_marker_frac),
+      .cfg_marker_frac(acq_marker_frac),
       .acq_trk_valid(acq_trk_valid),
       .acq_trk_i(acq_trk_i),
       .acq_trk_q(acq_trk_q),
@@ -285,7 +305,7 @@ module sfu_acq #(
       .acq_grid_delay(acq_dly_cycles),
       .acq_grid_step(acq_ctrl_step[ACQ_STEP_W-1:0]),
       .acq_grid_acc_target(acq_ctrl_acc_target),
-      .cfg_drift_ratio(cfg_drift_ratio),
+      .cfg_drift_ratio(acq_drift_ratio),
       .acq_grid_drop(acq_grid_drop),
       .acq_grid_repeat(acq_grid_repeat),
       .acq_grid_drop_next(acq_grid_drop_next),

@@ -182,30 +182,24 @@ module sfu_acq_accum #(
   // bank select
   // The selected words are registered before the add, because the macro's
   // clock to output delay, the 16-way select and the add do not fit one cycle.
+  // The first symbol clears them here rather than choosing a load behind the
+  // add, which kept the flag's fan-out on the adders' outputs.
   wire [BANKS*ACC_WORD_W-1:0] acq_bank_data;
+  wire [ACC_WORD_W-1:0] acq_old_mask = {ACC_WORD_W{!acq_first_s2}};
 
   always @(posedge clk) begin
-    acq_even_old_s3 <= acq_bank_data[acq_even_bank_s2*ACC_WORD_W+:ACC_WORD_W];
-    acq_odd_old_s3  <= acq_bank_data[{acq_even_bank_s2[BANK_SEL_W-1:1], !acq_even_bank_s2[0]}*ACC_WORD_W+:ACC_WORD_W];
+    acq_even_old_s3 <= acq_bank_data[acq_even_bank_s2*ACC_WORD_W+:ACC_WORD_W] & acq_old_mask;
+    acq_odd_old_s3  <= acq_bank_data[{acq_even_bank_s2[BANK_SEL_W-1:1], !acq_even_bank_s2[0]}*ACC_WORD_W+:ACC_WORD_W] & acq_old_mask;
   end
 
-  // add, or load for the first symbol
+  // add
   always @(posedge clk) begin
-    if (acq_first_s3) begin
-      acq_sums_s4 <= {
-        widen(acq_samples_s3[3*SAMPLE_W+:SAMPLE_W]),
-        widen(acq_samples_s3[2*SAMPLE_W+:SAMPLE_W]),
-        widen(acq_samples_s3[SAMPLE_W+:SAMPLE_W]),
-        widen(acq_samples_s3[0+:SAMPLE_W])
-      };
-    end else begin
-      acq_sums_s4 <= {
-        add_wide(acq_odd_old_s3[ACC_WIDTH+:ACC_WIDTH], acq_samples_s3[3*SAMPLE_W+:SAMPLE_W]),
-        add_wide(acq_odd_old_s3[0+:ACC_WIDTH], acq_samples_s3[2*SAMPLE_W+:SAMPLE_W]),
-        add_wide(acq_even_old_s3[ACC_WIDTH+:ACC_WIDTH], acq_samples_s3[SAMPLE_W+:SAMPLE_W]),
-        add_wide(acq_even_old_s3[0+:ACC_WIDTH], acq_samples_s3[0+:SAMPLE_W])
-      };
-    end
+    acq_sums_s4 <= {
+      add_wide(acq_odd_old_s3[ACC_WIDTH+:ACC_WIDTH], acq_samples_s3[3*SAMPLE_W+:SAMPLE_W]),
+      add_wide(acq_odd_old_s3[0+:ACC_WIDTH], acq_samples_s3[2*SAMPLE_W+:SAMPLE_W]),
+      add_wide(acq_even_old_s3[ACC_WIDTH+:ACC_WIDTH], acq_samples_s3[SAMPLE_W+:SAMPLE_W]),
+      add_wide(acq_even_old_s3[0+:ACC_WIDTH], acq_samples_s3[0+:SAMPLE_W])
+    };
   end
 
   // saturate

@@ -383,10 +383,12 @@ module sfu_acq_cfo #(
   end
 
   // Vectoring CORDIC, one micro-rotation every two cycles. The first cycle
-  // registers the shifted operands with the direction already applied, so
-  // the second is a plain add. A vector in the left half-plane is first
-  // turned by half a turn so the iterations converge.
+  // shifts the operands, applies the direction and adds the low byte, and
+  // the second adds the rest with the registered carry. A vector in the left
+  // half-plane is first turned by half a turn so the iterations converge.
   localparam HALF_W = ACQ_CORDIC_W / 2;
+  localparam LOW_W = 8;
+  localparam HIGH_W = ACQ_CORDIC_W - LOW_W;
 
   wire signed [ACQ_CORDIC_W-1:0] acq_start_x = {acq_sum_re[ACQ_PROD_W-1], acq_sum_re};
   wire signed [ACQ_CORDIC_W-1:0] acq_start_y = {acq_sum_im[ACQ_PROD_W-1], acq_sum_im};
@@ -394,43 +396,68 @@ module sfu_acq_cfo #(
   wire acq_rotate_down_now = acq_cordic_y > 0;
   wire signed [ACQ_CORDIC_W-1:0] acq_shifted_x = acq_cordic_x >>> acq_cordic_iter;
   wire signed [ACQ_CORDIC_W-1:0] acq_shifted_y = acq_cordic_y >>> acq_cordic_iter;
-  reg [ACQ_CORDIC_W-1:0] acq_step_x;
-  reg [ACQ_CORDIC_W-1:0] acq_step_y;
-  reg acq_carry_x;
-  reg acq_carry_y;
-  reg signed [ACQ_ANGLE_W-1:0] acq_atan_step;
-  reg acq_rotate_down;
 
   // x + y/2^i and y - x/2^i when turning down, the opposite signs otherwise
+  wire [ACQ_CORDIC_W-1:0] acq_step_x = acq_rotate_down_now ? acq_shifted_y : ~acq_shifted_y;
+  wire [ACQ_CORDIC_W-1:0] acq_step_y = acq_rotate_down_now ? ~acq_shifted_x : acq_shifted_x;
+  wire [LOW_W:0] acq_low_x;
+  wire [LOW_W:0] acq_low_y;
+
+  sfu_acq_add #(
+      .WIDTH(LOW_W + 1)
+  ) u_add_low_x (
+      .acq_add_a({1'b0, acq_cordic_x[LOW_W-1:0]}),
+      .acq_add_b({1'b0, acq_step_x[LOW_W-1:0]}),
+      .acq_add_carry(!acq_rotate_down_now),
+      .acq_add_sum(acq_low_x)
+  );
+
+  sfu_acq_add #(
+      .WIDTH(LOW_W + 1)
+  ) u_add_low_y (
+      .acq_add_a({1'b0, acq_cordic_y[LOW_W-1:0]}),
+      .acq_add_b({1'b0, acq_step_y[LOW_W-1:0]}),
+      .acq_add_carry(acq_rotate_down_now),
+      .acq_add_sum(acq_low_y)
+  );
+
+  reg [LOW_W:0] acq_low_x_s1;
+  reg [LOW_W:0] acq_low_y_s1;
+  reg [HIGH_W-1:0] acq_step_high_x_s1;
+  reg [HIGH_W-1:0] acq_step_high_y_s1;
+  reg signed [ACQ_ANGLE_W-1:0] acq_atan_step;
+
   always @(posedge clk) begin
-    acq_step_x <= acq_rotate_down_now ? acq_shifted_y : ~acq_shifted_y;
-    acq_step_y <= acq_rotate_down_now ? ~acq_shifted_x : acq_shifted_x;
-    acq_carry_x <= !acq_rotate_down_now;
-    acq_carry_y <= acq_rotate_down_now;
-    acq_atan_step <= cordic_atan(acq_cordic_iter);
-    acq_rotate_down <= acq_rotate_down_now;
+    acq_low_x_s1 <= acq_low_x;
+    acq_low_y_s1 <= acq_low_y;
+    acq_step_high_x_s1 <= acq_step_x[ACQ_CORDIC_W-1:LOW_W];
+    acq_step_high_y_s1 <= acq_step_y[ACQ_CORDIC_W-1:LOW_W];
+    acq_atan_step <= acq_rotate_down_now ? cordic_atan(acq_cordic_iter) : -cordic_atan(acq_cordic_iter);
   end
 
-  wire [ACQ_CORDIC_W-1:0] acq_next_x;
-  wire [ACQ_CORDIC_W-1:0] acq_next_y;
+  wire [HIGH_W-1:0] acq_high_x;
+  wire [HIGH_W-1:0] acq_high_y;
 
   sfu_acq_add #(
-      .WIDTH(ACQ_CORDIC_W)
-  ) u_add_x (
-      .acq_add_a(acq_cordic_x),
-      .acq_add_b(acq_step_x),
-      .acq_add_carry(acq_carry_x),
-      .acq_add_sum(acq_next_x)
+      .WIDTH(HIGH_W)
+  ) u_add_high_x (
+      .acq_add_a(acq_cordic_x[ACQ_CORDIC_W-1:LOW_W]),
+      .acq_add_b(acq_step_high_x_s1),
+      .acq_add_carry(acq_low_x_s1[LOW_W]),
+      .acq_add_sum(acq_high_x)
   );
 
   sfu_acq_add #(
-      .WIDTH(ACQ_CORDIC_W)
-  ) u_add_y (
-      .acq_add_a(acq_cordic_y),
-      .acq_add_b(acq_step_y),
-      .acq_add_carry(acq_carry_y),
-      .acq_add_sum(acq_next_y)
+      .WIDTH(HIGH_W)
+  ) u_add_high_y (
+      .acq_add_a(acq_cordic_y[ACQ_CORDIC_W-1:LOW_W]),
+      .acq_add_b(acq_step_high_y_s1),
+      .acq_add_carry(acq_low_y_s1[LOW_W]),
+      .acq_add_sum(acq_high_y)
   );
+
+  wire [ACQ_CORDIC_W-1:0] acq_next_x = {acq_high_x, acq_low_x_s1[LOW_W-1:0]};
+  wire [ACQ_CORDIC_W-1:0] acq_next_y = {acq_high_y, acq_low_y_s1[LOW_W-1:0]};
 
   // half-turn of the start vector
   // The negation runs in two halves over two cycles on the settled sums, and
@@ -486,11 +513,7 @@ module sfu_acq_cfo #(
         if (acq_cordic_half) begin
           acq_cordic_x <= acq_next_x;
           acq_cordic_y <= acq_next_y;
-          if (acq_rotate_down) begin
-            acq_cordic_z <= acq_cordic_z + acq_atan_step;
-          end else begin
-            acq_cordic_z <= acq_cordic_z - acq_atan_step;
-          end
+          acq_cordic_z <= acq_cordic_z + acq_atan_step;
           acq_cordic_iter <= acq_cordic_iter + 1'b1;
           if (acq_cordic_iter == ACQ_CORDIC_STEPS - 1) begin
             acq_cordic_busy <= 1'b0;

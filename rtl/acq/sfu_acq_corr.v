@@ -81,6 +81,10 @@ module sfu_acq_corr #(
   end
 
   // ternary taps, older half first
+  // A minus tap enters the tree as the complement of its chip, which is one
+  // less than its negation. We add the count of minus taps back where the
+  // halves join, so the half select only drives a mux and an XOR on its way
+  // to the term registers instead of a negation.
   reg [ACQ_TERM_W*ACQ_FOLD_TAPS-1:0] acq_terms_i_s1;
   reg [ACQ_TERM_W*ACQ_FOLD_TAPS-1:0] acq_terms_q_s1;
   reg acq_terms_valid_s1;
@@ -90,6 +94,7 @@ module sfu_acq_corr #(
   reg signed [ACQ_TERM_W-1:0] acq_tap_i;
   reg signed [ACQ_TERM_W-1:0] acq_tap_q;
   reg [CHIP_CODE_W-1:0] acq_tap_code;
+  reg [ACQ_TERM_W-1:0] acq_tap_invert;
   integer tap;
   integer entry;
 
@@ -112,12 +117,10 @@ module sfu_acq_corr #(
         acq_chip_line[2*ACQ_CHIP_W*entry+2*ACQ_CHIP_W-1],
         acq_chip_line[2*ACQ_CHIP_W*entry+ACQ_CHIP_W+:ACQ_CHIP_W]
       };
-      if (acq_tap_code == CHIP_PLUS) begin
-        acq_terms_i[ACQ_TERM_W*tap+:ACQ_TERM_W] = acq_tap_i;
-        acq_terms_q[ACQ_TERM_W*tap+:ACQ_TERM_W] = acq_tap_q;
-      end else if (acq_tap_code == CHIP_MINUS) begin
-        acq_terms_i[ACQ_TERM_W*tap+:ACQ_TERM_W] = -acq_tap_i;
-        acq_terms_q[ACQ_TERM_W*tap+:ACQ_TERM_W] = -acq_tap_q;
+      acq_tap_invert = {ACQ_TERM_W{acq_tap_code == CHIP_MINUS}};
+      if ((acq_tap_code == CHIP_PLUS) || (acq_tap_code == CHIP_MINUS)) begin
+        acq_terms_i[ACQ_TERM_W*tap+:ACQ_TERM_W] = acq_tap_i ^ acq_tap_invert;
+        acq_terms_q[ACQ_TERM_W*tap+:ACQ_TERM_W] = acq_tap_q ^ acq_tap_invert;
       end
     end
   end
@@ -125,6 +128,44 @@ module sfu_acq_corr #(
   always @(posedge clk) begin
     acq_terms_i_s1 <= acq_terms_i;
     acq_terms_q_s1 <= acq_terms_q;
+  end
+
+  // minus taps of the whole code, in groups of 16
+  // The count trails host_code by two cycles, far less than the fill of the
+  // line, and the code changes only between frames.
+  localparam MINUS_W = LOG2N - 1;
+  localparam GROUPS = CHIPS / 16;
+  reg [5*GROUPS-1:0] acq_minus_groups_s1;
+  reg [5*GROUPS-1:0] acq_minus_groups;
+  reg [MINUS_W-1:0] acq_minus_count;
+  reg [MINUS_W-1:0] acq_minus_sum;
+  reg [MINUS_W-1:0] acq_group_count;
+  integer group;
+  integer chip;
+
+  always @(*) begin
+    acq_minus_groups = {(5 * GROUPS) {1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      for (chip = 16 * group; chip < 16 * group + 16; chip = chip + 1) begin
+        acq_minus_groups[5*group+:5] = acq_minus_groups[5*group+:5] + {4'd0, host_code[2*chip+:2] == CHIP_MINUS};
+      end
+    end
+    acq_minus_sum = {MINUS_W{1'b0}};
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      acq_group_count = {MINUS_W{1'b0}};
+      acq_group_count[4:0] = acq_minus_groups_s1[5*group+:5];
+      acq_minus_sum = acq_minus_sum + acq_group_count;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_minus_groups_s1 <= {(5 * GROUPS) {1'b0}};
+      acq_minus_count <= {MINUS_W{1'b0}};
+    end else begin
+      acq_minus_groups_s1 <= acq_minus_groups;
+      acq_minus_count <= acq_minus_sum;
+    end
   end
 
   // The line is valid for two cycles after each chip, so the fold needs no stall.
@@ -190,14 +231,15 @@ module sfu_acq_corr #(
   reg signed [ACQ_CORR_W-1:0] acq_joined_i_s1;
   reg signed [ACQ_CORR_W-1:0] acq_joined_q_s1;
   wire acq_newer_half = acq_tree_tag[ACQ_PHASE_W];
+  wire signed [ACQ_CORR_W-1:0] acq_minus_back = {{(ACQ_CORR_W - MINUS_W) {1'b0}}, acq_minus_count};
 
   always @(posedge clk) begin
     if (acq_tree_valid && !acq_newer_half) begin
       acq_older_i <= acq_half_i;
       acq_older_q <= acq_half_q;
     end
-    acq_joined_i_s1 <= acq_older_i + acq_half_i;
-    acq_joined_q_s1 <= acq_older_q + acq_half_q;
+    acq_joined_i_s1 <= acq_older_i + acq_half_i + acq_minus_back;
+    acq_joined_q_s1 <= acq_older_q + acq_half_q + acq_minus_back;
   end
 
   always @(posedge clk or negedge rst_n) begin

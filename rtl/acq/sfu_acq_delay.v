@@ -57,10 +57,26 @@ module sfu_acq_delay #(
   localparam WORD_W = ACQ_WORD_SAMPLES * SAMPLE_BITS;
   localparam PAIR_BITS = 2 * SAMPLE_BITS;
 
+  // turn flags
+  // The cycle count fans out over the whole correlator, so we decode our two
+  // turns from it a cycle early into flags of our own. The count starts at
+  // zero from reset, which is why the zero flag resets high.
+  reg acq_write_turn;
+  reg acq_cycle_zero;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acq_write_turn <= 1'b0;
+      acq_cycle_zero <= 1'b1;
+    end else begin
+      acq_write_turn <= acq_dly_cycle == 2'b10;
+      acq_cycle_zero <= acq_dly_cycle == 2'b11;
+    end
+  end
+
   // write side
   reg [3*PAIR_BITS-1:0] acq_pack_line;
   reg [ACQ_DLY_AW-1:0] acq_write_addr;
-  wire acq_write_turn = acq_dly_cycle[1:0] == 2'b11;
   wire [PAIR_BITS-1:0] acq_in_pair = {acq_dly_in_q1, acq_dly_in_i1, acq_dly_in_q0, acq_dly_in_i0};
   wire [WORD_W-1:0] acq_write_word = {acq_in_pair, acq_pack_line};
 
@@ -84,7 +100,7 @@ module sfu_acq_delay #(
   // verilator lint_off UNUSEDSIGNAL
   wire [ACQ_DLY_CW-1:0] acq_delay_needed = DELAY_FIXED[ACQ_DLY_CW-1:0] + {1'b0, acq_dly_guard};
   // verilator lint_on UNUSEDSIGNAL
-  wire acq_prime_now = acq_prime_wait && (acq_dly_cycle[1:0] == 2'b00);
+  wire acq_prime_now = acq_prime_wait && acq_cycle_zero;
 
   // read side
   reg [ACQ_DLY_AW-1:0] acq_read_addr;
@@ -94,8 +110,9 @@ module sfu_acq_delay #(
   reg [SAMPLE_BITS*ACQ_QUEUE_DEPTH-1:0] acq_queue_next;
   reg [ACQ_QUEUE_CW-1:0] acq_queue_kept;
   reg [1:0] acq_pop_count;
+  reg [1:0] acq_pop_next;
   reg acq_running_next;
-  wire [ACQ_QUEUE_CW-1:0] acq_pop_wide = {{(ACQ_QUEUE_CW - 2) {1'b0}}, acq_pop_count};
+  reg [ACQ_QUEUE_CW-1:0] acq_count_next;
   wire [WORD_W-1:0] acq_read_word;
   wire [ACQ_QUEUE_CW-1:0] acq_queue_promised = acq_queue_count + (acq_read_pending ? ACQ_WORD_SAMPLES : 0);
   wire acq_read_turn = !acq_write_turn && (acq_prime_now || ((acq_dly_running || (acq_prime_count != 2'd0)) && (acq_queue_promised <= ACQ_QUEUE_REFILL)));
@@ -115,17 +132,37 @@ module sfu_acq_delay #(
     end
   end
 
+  always @(*) begin
+    if (!acq_running_next) begin
+      acq_pop_next = 2'd0;
+    end else if (acq_dly_drop_next) begin
+      acq_pop_next = 2'd3;
+    end else if (acq_dly_repeat_next) begin
+      acq_pop_next = 2'd1;
+    end else begin
+      acq_pop_next = 2'd2;
+    end
+  end
+
+  // samples kept in the next cycle
+  // We register the kept count together with the pop count rather than
+  // subtract behind it, because it steers the slot selects and the placement
+  // of the fresh word. It always equals acq_queue_count minus acq_pop_count.
+  always @(*) begin
+    if (acq_dly_restart || acq_prime_now) begin
+      acq_count_next = {ACQ_QUEUE_CW{1'b0}};
+    end else begin
+      acq_count_next = acq_queue_kept + (acq_read_pending ? ACQ_WORD_SAMPLES : 0);
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acq_pop_count <= 2'd0;
-    end else if (!acq_running_next) begin
-      acq_pop_count <= 2'd0;
-    end else if (acq_dly_drop_next) begin
-      acq_pop_count <= 2'd3;
-    end else if (acq_dly_repeat_next) begin
-      acq_pop_count <= 2'd1;
+      acq_pop_count  <= 2'd0;
+      acq_queue_kept <= {ACQ_QUEUE_CW{1'b0}};
     end else begin
-      acq_pop_count <= 2'd2;
+      acq_pop_count  <= acq_pop_next;
+      acq_queue_kept <= acq_count_next - {{(ACQ_QUEUE_CW - 2) {1'b0}}, acq_pop_next};
     end
   end
 
@@ -135,7 +172,6 @@ module sfu_acq_delay #(
   wire [QUEUE_BITS-1:0] acq_word_placed = {{(QUEUE_BITS - WORD_W) {1'b0}}, acq_read_word} << (acq_queue_kept * SAMPLE_BITS);
 
   always @(*) begin
-    acq_queue_kept = acq_queue_count - acq_pop_wide;
     for (slot = 0; slot < ACQ_QUEUE_DEPTH; slot = slot + 1) begin
       if (slot < {27'd0, acq_queue_kept}) begin
         acq_queue_next[slot*SAMPLE_BITS+:SAMPLE_BITS] = acq_queue_shifted[slot*SAMPLE_BITS+:SAMPLE_BITS];
@@ -179,7 +215,7 @@ module sfu_acq_delay #(
         acq_prime_count <= 2'd1;
         acq_queue_count <= {ACQ_QUEUE_CW{1'b0}};
       end else begin
-        acq_queue_count <= acq_queue_kept + (acq_read_pending ? ACQ_WORD_SAMPLES : 0);
+        acq_queue_count <= acq_count_next;
         if (acq_prime_count != 2'd0) begin
           acq_prime_count <= acq_prime_count - 2'd1;
           acq_dly_running <= acq_prime_count == 2'd1;

@@ -76,6 +76,16 @@ module sfu_acq_detect #(
   reg [4:0] acq_thr_pipe;
 
   wire acq_first_of_window = acq_corr_first;
+  wire [ACQ_MAG_W:0] acq_floor_next;
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_MAG_W + 1)
+  ) u_floor_add (
+      .acq_add_a({1'b0, acq_floor_low & {ACQ_MAG_W{!acq_first_of_window}}}),
+      .acq_add_b({1'b0, acq_corr_mag}),
+      .acq_add_carry(1'b0),
+      .acq_add_sum(acq_floor_next)
+  );
 
   // The floor sum adds its low part with the magnitude and its high part with
   // the carry in the following cycle. Correlations come every second cycle,
@@ -86,8 +96,7 @@ module sfu_acq_detect #(
           {{(ACQ_PHASE_W - 1) {1'b0}}, acq_floor_carry};
     end
     if (acq_corr_valid) begin
-      {acq_floor_carry, acq_floor_low} <= {1'b0, acq_first_of_window ? {ACQ_MAG_W{1'b0}} : acq_floor_low} +
-          {1'b0, acq_corr_mag};
+      {acq_floor_carry, acq_floor_low} <= acq_floor_next;
       acq_floor_restart <= acq_first_of_window;
       if (acq_first_of_window || (acq_corr_mag > acq_peak_mag)) begin
         acq_peak_mag   <= acq_corr_mag;

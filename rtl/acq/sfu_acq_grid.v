@@ -98,6 +98,16 @@ module sfu_acq_grid #(
   reg signed [ACQ_DRIFT_W-1:0] acq_residual_s1;
   reg signed [ACQ_SLIP_W-1:0] acq_slip_now;
   reg [1:0] acq_slip_next;
+  wire [ACQ_DRIFT_W-1:0] acq_residual_next;
+
+  sfu_acq_add #(
+      .WIDTH(ACQ_DRIFT_W)
+  ) u_residual_sub (
+      .acq_add_a(acq_residual),
+      .acq_add_b(~acq_drift_per_symbol_s5),
+      .acq_add_carry(1'b1),
+      .acq_add_sum(acq_residual_next)
+  );
 
   wire acq_boundary = (acq_counting && (acq_countdown == {ACQ_DLY_CW{1'b0}})) || (acq_active && (acq_position == LAST_POS));
   wire [SYM_COUNT_W-1:0] acq_next_symbol = acq_active ? acq_symbol + 1'b1 : {SYM_COUNT_W{1'b0}};
@@ -179,7 +189,7 @@ module sfu_acq_grid #(
 
         // slip for the next boundary
         if (acq_active && (acq_position == {{(ACQ_CYC_W - 1) {1'b0}}, 1'b1})) begin
-          acq_residual_s1 <= acq_residual - acq_drift_per_symbol_s5;
+          acq_residual_s1 <= acq_residual_next;
         end
         if (acq_active && (acq_position == {{(ACQ_CYC_W - 2) {1'b0}}, 2'b10})) begin
           if (acq_residual_s1 > HALF_SAMPLE) begin
