@@ -373,6 +373,16 @@ module sfu_fe #(
 
   assign fe_corrected_s2 = {fe_q1_s2, fe_i1_s2, fe_q0_s2, fe_i0_s2};
 
+  // gain setting
+  // We copy the host's gain next to the multipliers. The copy lags by one
+  // cycle, and a change of gain is never exact on its first samples anyway.
+  reg [GAIN_W-1:0] fe_gain_setting;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fe_gain_setting <= {GAIN_W{1'b0}};
+    else fe_gain_setting <= cfg_gain;
+  end
+
   // gain partial products
   genvar component;
   generate
@@ -387,8 +397,8 @@ module sfu_fe #(
       wire [FE_GAIN_SUM_W-1:0] fe_sum;
 
       assign fe_corrected = fe_corrected_s2[component*FE_CORR_W+:FE_CORR_W];
-      assign fe_gain_low = {1'b0, cfg_gain[FE_GAIN_PART_W-1:0]};
-      assign fe_gain_high = {1'b0, cfg_gain[GAIN_W-1:FE_GAIN_PART_W]};
+      assign fe_gain_low = {1'b0, fe_gain_setting[FE_GAIN_PART_W-1:0]};
+      assign fe_gain_high = {1'b0, fe_gain_setting[GAIN_W-1:FE_GAIN_PART_W]};
       assign fe_product_low = fe_corrected * fe_gain_low;
       assign fe_product_high = fe_corrected * fe_gain_high;
 

@@ -451,7 +451,7 @@ module tb;
     noise = -1;
     valid_percent = 80;
     nco_clear();
-    // the gain is taken two cycles after the port, so we skip a few cycles
+    // the gain is taken one cycle after the port, so we skip a few cycles
     // on either side of a change
     foreach (gains[index]) begin
       mode_now = MODE_NONE;
