@@ -91,7 +91,7 @@ Ports
    * - ``tsu_rx_suspend``
      - in
      - 1
-     - The unit is idle while high.
+     - The unit is idle from the cycle after it rises to the cycle after it falls.
    * - ``acq_dc_freeze``
      - out
      - 1
@@ -391,7 +391,8 @@ Error exits
      - zero
 
 A search that is stopped produces no ``acq_frame_done``. The unit is idle
-while ``cfg_rx_enable`` is low or ``tsu_rx_suspend`` is high, and
+while ``cfg_rx_enable`` is low or while ``tsu_rx_suspend``, taken through a
+register, is high, and
 ``acq_nco_clear`` pulses with the new search in the cycle after both allow
 it. ``host_rx_reset`` also drops ``acq_acc_ready`` and clears ``acq_acc_count``,
 ``acq_b0_time``, ``acq_marker_symbol`` and ``acq_slip_sum``. The bank contents are kept, which does no harm because

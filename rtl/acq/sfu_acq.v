@@ -139,6 +139,17 @@ module sfu_acq #(
     end
   end
 
+  // suspend flag
+  // The timestamp unit raises the suspend from a compare of system time, so
+  // we register it before it steers the frame states. The unit then stops and
+  // resumes one cycle after the transmitter.
+  reg acq_suspend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acq_suspend <= 1'b0;
+    else acq_suspend <= tsu_rx_suspend;
+  end
+
   // correlator
   wire acq_corr_valid;
   wire [ACQ_PHASE_W-1:0] acq_corr_phase;
@@ -361,7 +372,7 @@ module sfu_acq #(
       .cfg_min_acc(cfg_min_acc),
       .cfg_guard(cfg_guard),
       .host_rx_reset(host_rx_reset),
-      .tsu_rx_suspend(tsu_rx_suspend),
+      .tsu_rx_suspend(acq_suspend),
       .fft_acc_release(fft_acc_release),
       .acq_ctrl_cycle(acq_in_cycle_s1),
       .acq_ctrl_time(acq_in_time_s1),
