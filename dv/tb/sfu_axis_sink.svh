@@ -40,6 +40,8 @@ class sfu_axis_sink;
           scoreboard.error("AXIS: first beat of a packet without TUSER[0]");
         if (current.beats.size() > 0 && vif.cb.tuser[0] === 1'b1)
           scoreboard.error("AXIS: TUSER[0] on a beat after the header");
+        if (current.beats.size() == 0 && vif.cb.tuser[0] === 1'b1)
+          scoreboard.check_cir_header(vif.cb.tdata);
         current.beats.push_back(vif.cb.tdata);
         if (vif.cb.tlast === 1'b1) begin
           current.last_user = vif.cb.tuser;

@@ -48,6 +48,7 @@ class sfu_env;
     this.fifo_depth = fifo_depth;
     scoreboard = new();
     tlm = new(fft_n, ctrl_count, fifo_depth, scoreboard);
+    tlm.acc_width = acc_width;
     apb = new(vapb, vclk);
     adc = new(vadc, vclk);
     dac = new(vdac, vclk, scoreboard);
@@ -243,6 +244,7 @@ class sfu_env;
   // receiver settings for short frames
   task configure_rx(int acc_symbols, int min_acc);
     write_reg(REG_ACQ_CFG1, (min_acc << 16) | acc_symbols);
+    tlm.acc_symbols = acc_symbols;
   endtask
 
   task set_antenna_delays(int rx_units, int tx_units);

@@ -5,6 +5,7 @@ class sfu_result;
   bit [ 3:0] status;
   bit [ 7:0] tag;
   bit [ 2:0] ctrl;
+  bit        acc_sat;
   bit [39:0] stamp;
   bit [23:0] value24;
   bit [31:0] value32;
@@ -14,6 +15,7 @@ class sfu_result;
     status = entry[ENTRY_STATUS_LSB+:RES_STATUS_W];
     tag = entry[ENTRY_TAG_LSB+:TAG_W];
     ctrl = entry[ENTRY_CTRL_LSB+:CTRL_ID_W];
+    acc_sat = entry[ENTRY_ACC_SAT_BIT];
     stamp = entry[ENTRY_TIME_LSB+:TIME_W];
     value24 = entry[ENTRY_VALUE24_LSB+:24];
     value32 = entry[ENTRY_VALUE32_LSB+:32];
@@ -26,6 +28,7 @@ class sfu_result;
     entry[ENTRY_STATUS_LSB+:RES_STATUS_W] = status;
     entry[ENTRY_TAG_LSB+:TAG_W] = tag;
     entry[ENTRY_CTRL_LSB+:CTRL_ID_W] = ctrl;
+    entry[ENTRY_ACC_SAT_BIT] = acc_sat;
     entry[ENTRY_TIME_LSB+:TIME_W] = stamp;
     entry[ENTRY_VALUE24_LSB+:24] = value24;
     entry[ENTRY_VALUE32_LSB+:32] = value32;
@@ -44,11 +47,12 @@ class sfu_result;
 
   function string sprint();
     return $sformatf(
-        "%s status=%0d tag=%0d ctrl=%0d time=0x%010h v24=0x%06h v32=0x%08h",
+        "%s status=%0d tag=%0d ctrl=%0d sat=%0d time=0x%010h v24=0x%06h v32=0x%08h",
         kind_name(),
         status,
         tag,
         ctrl,
+        acc_sat,
         stamp,
         value24,
         value32

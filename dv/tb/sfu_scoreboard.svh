@@ -6,10 +6,16 @@ class sfu_scoreboard;
   int matched;
   sfu_coverage coverage;
 
+  // accumulator saturation each RX tag's CIR header must carry, -1 when not predicted
+  int cir_acc_sat[256];
+  int cir_headers_checked;
+
   function new();
     errors   = 0;
     matched  = 0;
     coverage = new();
+    foreach (cir_acc_sat[i]) cir_acc_sat[i] = -1;
+    cir_headers_checked = 0;
   endfunction
 
   function void error(string message);
@@ -71,6 +77,28 @@ class sfu_scoreboard;
     $display("[%0t] %s: T_rx error %0.1f units (2D=%0d, Kused=%0d, p=%0d)", $time, item.what,
              error_units, drift2, actual.value32[15:0], actual.value24);
     return 1;
+  endfunction
+
+  function void expect_cir_acc_sat(bit [7:0] tag, int flag);
+    cir_acc_sat[tag] = flag;
+  endfunction
+
+  // header beat of a CIR packet; each prediction is used once
+  function void check_cir_header(bit [63:0] header);
+    int flag;
+    flag = cir_acc_sat[header[7:0]];
+    if (flag < 0) return;
+    cir_acc_sat[header[7:0]] = -1;
+    if (header[25] != flag[0]) begin
+      error($sformatf(
+            "CIR header of RX tag %0d: accumulator saturation %0d, expected %0d",
+            header[7:0],
+            header[25],
+            flag
+            ));
+      return;
+    end
+    cir_headers_checked++;
   endfunction
 
   function void final_check();

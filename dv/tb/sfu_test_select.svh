@@ -16,6 +16,7 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
   sfu_test_code_guard code_guard;
   sfu_test_fifo_corners fifo_corners;
   sfu_test_cir_model cir_model;
+  sfu_test_acc_saturation acc_saturation;
   sfu_test_rx_latency rx_latency;
   sfu_test_predict_latency predict_latency;
   sfu_test_tx_exact tx_exact;
@@ -111,6 +112,10 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
     "cir_model": begin
       cir_model = new(env);
       return cir_model;
+    end
+    "acc_saturation": begin
+      acc_saturation = new(env);
+      return acc_saturation;
     end
     default: return null;
   endcase

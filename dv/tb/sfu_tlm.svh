@@ -8,7 +8,14 @@ class sfu_tlm;
   int fft_n;
   int ctrl_count;
   int fifo_depth;
+  int acc_width;
   sfu_scoreboard scoreboard;
+
+  // What the test knows of the next frame's samples at the accumulator input: the largest
+  // component magnitude any sample can have, and the smallest peak component that one
+  // accumulated symbol is sure to add coherently (0 when the test makes no such claim).
+  int sample_bound;
+  real coherent_peak;
 
   // configuration mirror
   int ant_delay_tx;
@@ -17,6 +24,7 @@ class sfu_tlm;
   longint trk_dt_limit;
   longint pres_time;
   int rx_tag;
+  int acc_symbols;
 
   // timestamp buffers
   bit tx_valid[16];
@@ -43,6 +51,9 @@ class sfu_tlm;
     this.ctrl_count = ctrl_count;
     this.fifo_depth = fifo_depth;
     this.scoreboard = scoreboard;
+    acc_width = 20;
+    sample_bound = 512;
+    coherent_peak = 0.0;
     reset();
   endfunction
 
@@ -54,6 +65,7 @@ class sfu_tlm;
     trk_dt_limit = 50_000_000;
     pres_time = 0;
     rx_tag = 0;
+    acc_symbols = 64;
     for (int i = 0; i < 16; i++) begin
       tx_valid[i] = 0;
       rx_valid[i] = 0;
@@ -134,6 +146,37 @@ class sfu_tlm;
     end
   endfunction
 
+  // Accumulator saturation of a frame with kused_low to kused_high accumulated symbols:
+  // 0 clean, 1 clipped, -1 too close to call. A front-end sample component lies in
+  // -512..511, so every add is clean while the count times the bound stays in range. A clip
+  // is only claimed with a margin of half the range, because noise and the carrier loop
+  // take a little off the coherent sum.
+  function int acc_sat_reckon(int kused_low, int kused_high);
+    longint top;
+    longint positive;
+    longint negative;
+    top = longint'(1) << (acc_width - 1);
+    positive = (sample_bound < 511) ? sample_bound : 511;
+    negative = (sample_bound < 512) ? sample_bound : 512;
+    if (longint'(kused_high) * positive <= top - 1 && longint'(kused_high) * negative <= top)
+      return 0;
+    if (coherent_peak > 0.0 && real'(kused_low) * coherent_peak >= 1.5 * real'(top)) return 1;
+    return -1;
+  endfunction
+
+  function int acc_count();
+    return (acc_symbols == 0 || acc_symbols > 1024) ? 1024 : acc_symbols;
+  endfunction
+
+  // saturation bit of an RX entry and of its CIR header
+  function void expect_acc_sat(sfu_expect item, int kused);
+    int flag;
+    flag = (kused < 0) ? acc_sat_reckon(1, acc_count()) : acc_sat_reckon(kused, kused);
+    if (flag < 0) item.ignore(ENTRY_ACC_SAT_BIT, 1);
+    else item.result.acc_sat = flag[0];
+    scoreboard.expect_cir_acc_sat(item.result.tag, flag);
+  endfunction
+
   // RX results
   function void expect_rx_ok(real true_time, real delta, int kused, longint tolerance, string what);
     sfu_result result;
@@ -156,6 +199,7 @@ class sfu_tlm;
     item.rx_delta = delta;
     item.rx_fft_n = fft_n;
     item.rx_tolerance = tolerance;
+    expect_acc_sat(item, kused);
     push(item);
     rx_tag = (rx_tag + 1) & 255;
   endfunction
@@ -174,6 +218,7 @@ class sfu_tlm;
     item = new(result, what);
     item.ignore(ENTRY_VALUE24_LSB, 24);
     item.ignore(ENTRY_VALUE32_LSB, 32);
+    if (status == ST_RX_NO_PATH) expect_acc_sat(item, -1);
     push(item);
     rx_tag = (rx_tag + 1) & 255;
   endfunction
