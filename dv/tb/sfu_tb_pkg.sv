@@ -38,5 +38,7 @@ package sfu_tb_pkg;
   `include "sfu_tests_targets.svh"
   `include "sfu_tests_cir.svh"
   `include "sfu_tests_saturation.svh"
+  `include "sfu_transactions.svh"
+  `include "sfu_tests_random.svh"
   `include "sfu_test_select.svh"
 endpackage

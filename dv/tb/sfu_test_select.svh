@@ -17,6 +17,7 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
   sfu_test_fifo_corners fifo_corners;
   sfu_test_cir_model cir_model;
   sfu_test_acc_saturation acc_saturation;
+  sfu_test_random random_traffic;
   sfu_test_rx_latency rx_latency;
   sfu_test_predict_latency predict_latency;
   sfu_test_tx_exact tx_exact;
@@ -116,6 +117,10 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
     "acc_saturation": begin
       acc_saturation = new(env);
       return acc_saturation;
+    end
+    "random": begin
+      random_traffic = new(env);
+      return random_traffic;
     end
     default: return null;
   endcase

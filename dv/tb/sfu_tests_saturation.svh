@@ -70,8 +70,10 @@ class sfu_test_acc_saturation extends sfu_test_rx_base;
     peak = 0.0;
     for (int k = 0; k < env.fft_n; k++) begin
       sfu_model_signal(real'((first + k) * 64), re, im);
-      if ($abs(re) > peak) peak = $abs(re);
-      if ($abs(im) > peak) peak = $abs(im);
+      if (re > peak) peak = re;
+      if (-re > peak) peak = -re;
+      if (im > peak) peak = im;
+      if (-im > peak) peak = -im;
     end
     return peak;
   endfunction

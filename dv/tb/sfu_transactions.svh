@@ -1,0 +1,343 @@
+// Randomized transactions of the outside world
+
+typedef enum {
+  PATH_LOS,
+  PATH_ECHO,
+  PATH_WEAK_FIRST
+} sfu_path_profile_e;
+
+// One ranging exchange with a controller: poll, reply and final
+class sfu_exchange_item;
+  int ctrl_count;
+  int fft_n;
+
+  rand int ctrl;
+  rand int distance_cm;
+  rand int velocity_cmps;
+  rand int snr_db;
+  rand int ppm_tenths;
+  rand sfu_path_profile_e profile;
+  rand int echo_delay_tenths_ns;
+  rand int weaker_db;
+  rand int acc_symbols;
+  rand int reply_symbols;
+  rand int poll_symbols;
+  rand bit marker_ends;
+  rand int reply_delay_symbols;
+  rand int poll_lead;
+  rand int final_lead;
+  rand bit [7:0] poll_tag;
+  rand bit [7:0] final_tag;
+  rand bit range_now;
+
+  // filled in post_randomize
+  real ppm;
+  real distance_m;
+  real velocity_mps;
+  real los_phase;
+  real echo_phase;
+  longint remote_offset;
+
+  function new(int ctrl_count, int fft_n);
+    this.ctrl_count = ctrl_count;
+    this.fft_n = fft_n;
+  endfunction
+
+  constraint c_ctrl {ctrl inside {[0 : ctrl_count - 1]};}
+
+  constraint c_geometry {
+    distance_cm inside {[30 : 3000]};
+    velocity_cmps dist {0 := 3, [-500 : -1] :/ 1, [1 : 500] :/ 1};
+  }
+
+  constraint c_clock {
+    ppm_tenths inside {[-200 : 200]};
+    ppm_tenths dist {-200 := 1, 200 := 1, 0 := 1, [-199 : -1] :/ 2, [1 : 199] :/ 2};
+  }
+
+  constraint c_profile {
+    profile dist {PATH_LOS := 5, PATH_ECHO := 2, PATH_WEAK_FIRST := 2};
+    echo_delay_tenths_ns inside {[20 : 50]};
+    weaker_db inside {[3 : 6]};
+  }
+
+  // a first path below its echo needs a cleaner channel
+  constraint c_snr {
+    snr_db inside {[10 : 30]};
+    profile != PATH_LOS -> snr_db >= 15;
+  }
+
+  // Kacc and the reply preamble, with a share of accumulations ended by the marker
+  constraint c_preamble {
+    acc_symbols inside {[16 : ((fft_n >= 1024) ? 64 : (fft_n >= 512) ? 96 : 128)]};
+    profile != PATH_LOS -> acc_symbols >= 32;
+    marker_ends dist {0 := 4, 1 := 1};
+    !marker_ends -> reply_symbols inside {[acc_symbols + 20 : acc_symbols + 40]};
+    marker_ends -> reply_symbols inside {[acc_symbols - 4 : acc_symbols + 12]};
+    reply_symbols >= 24;
+    poll_symbols inside {[8 : 32]};
+  }
+
+  constraint c_timing {
+    reply_delay_symbols inside {[6 : 30]};
+    poll_lead inside {[150 : 1500]};
+    final_lead inside {[150 : 1500]};
+  }
+
+  constraint c_range {range_now dist {1 := 3, 0 := 1};}
+
+  function void post_randomize();
+    ppm = ppm_tenths / 10.0;
+    distance_m = distance_cm / 100.0;
+    velocity_mps = velocity_cmps / 100.0;
+    los_phase = $urandom_range(0, 628) / 100.0;
+    echo_phase = $urandom_range(0, 628) / 100.0;
+    remote_offset = {$urandom(), $urandom()} & ((64'd1 << 40) - 1);
+  endfunction
+
+  function string sprint();
+    return $sformatf(
+        "exchange ctrl %0d %0.2f m %0.2f m/s %0d dB %0.1f ppm %s Kacc %0d reply %0d poll %0d tags %0d/%0d",
+        ctrl,
+        distance_m,
+        velocity_mps,
+        snr_db,
+        ppm,
+        profile.name(),
+        acc_symbols,
+        reply_symbols,
+        poll_symbols,
+        poll_tag,
+        final_tag
+    );
+  endfunction
+endclass
+
+typedef enum {
+  COMMAND_RANGE_VALID,
+  COMMAND_STALE_POLL,
+  COMMAND_STALE_REPLY,
+  COMMAND_STALE_FINAL,
+  COMMAND_BAD_INTERVAL,
+  COMMAND_PREDICT
+} sfu_command_kind_e;
+
+// Host ranging or prediction command, alone or in a burst
+class sfu_command_item;
+  int ctrl_count;
+  int exchanges;
+
+  rand sfu_command_kind_e kind;
+  rand int ctrl;
+  rand bit [7:0] mask;
+  rand int pick;
+  rand int rx3_shift;
+  rand bit move_tp;
+  rand int tp_ahead_cycles;
+  rand int stale_step;
+
+  function new(int ctrl_count, int exchanges);
+    this.ctrl_count = ctrl_count;
+    this.exchanges  = exchanges;
+  endfunction
+
+  constraint c_kind {
+    kind dist {
+      COMMAND_RANGE_VALID := 6,
+      COMMAND_STALE_POLL := 1,
+      COMMAND_STALE_REPLY := 1,
+      COMMAND_STALE_FINAL := 1,
+      COMMAND_BAD_INTERVAL := 1,
+      COMMAND_PREDICT := 4
+    };
+  }
+
+  constraint c_target {
+    ctrl inside {[0 : ctrl_count - 1]};
+    mask != 0;
+    pick inside {[0 : exchanges - 1]};
+    stale_step inside {[1 : 15]};
+  }
+
+  // small shifts keep the intervals valid, the interval case moves rx3' before tx2'
+  constraint c_shift {
+    kind != COMMAND_BAD_INTERVAL -> rx3_shift inside {[-2000 : 2000]};
+    kind == COMMAND_BAD_INTERVAL -> rx3_shift inside {[-200000 : -1]};
+  }
+
+  constraint c_tp {
+    move_tp dist {0 := 2, 1 := 1};
+    tp_ahead_cycles inside {[-20000 : 200000]};
+  }
+endclass
+
+typedef enum {
+  TX_ON_TIME,
+  TX_LATE,
+  TX_WHILE_BUSY,
+  TX_ABORTED
+} sfu_tx_kind_e;
+
+// Host TX request
+class sfu_tx_item;
+  int fft_n;
+
+  rand sfu_tx_kind_e kind;
+  rand int lead_cycles;
+  rand bit lane;
+  rand bit [5:0] fine;
+  rand int symbols;
+  rand bit [7:0] tag;
+  rand bit [7:0] second_tag;
+  rand bit abort_in_flight;
+  rand int abort_delay;
+  rand bit far_ahead;
+  rand bit code_write;
+
+  function new(int fft_n);
+    this.fft_n = fft_n;
+  endfunction
+
+  constraint c_kind {kind dist {TX_ON_TIME := 4, TX_LATE := 2, TX_WHILE_BUSY := 2, TX_ABORTED := 2};}
+
+  // late requests lie in the past, or more than 2^39 units ahead
+  constraint c_lead {
+    kind != TX_LATE -> lead_cycles inside {[40 : 3000]};
+    kind == TX_LATE -> lead_cycles inside {[-50000 : -1]};
+    far_ahead dist {0 := 4, 1 := 1};
+  }
+
+  constraint c_frame {
+    symbols inside {[1 : 48]};
+    abort_delay inside {[0 : 2000]};
+    code_write dist {0 := 2, 1 := 1};
+  }
+endclass
+
+typedef enum {
+  REG_WRITE_READ,
+  REG_READ_ONLY_WRITE,
+  REG_UNMAPPED,
+  REG_CODE_REFUSED,
+  REG_CONFIG_READ
+} sfu_reg_kind_e;
+
+// Register access from the host
+class sfu_reg_item;
+  rand sfu_reg_kind_e kind;
+  rand int index;
+  rand bit [31:0] data;
+  rand bit [3:0] strobes;
+  rand int code_word;
+  int code_words;
+
+  function new(int code_words);
+    this.code_words = code_words;
+  endfunction
+
+  constraint c_kind {
+    kind dist {
+      REG_WRITE_READ := 4,
+      REG_READ_ONLY_WRITE := 1,
+      REG_UNMAPPED := 1,
+      REG_CODE_REFUSED := 2,
+      REG_CONFIG_READ := 1
+    };
+  }
+
+  constraint c_fields {
+    index inside {[0 : 15]};
+    strobes dist {4'hF := 3, [4'h0 : 4'hE] :/ 2};
+    code_word inside {[0 : code_words - 1]};
+  }
+endclass
+
+typedef enum {
+  RESET_RX_PATH,
+  RESET_TX_ABORT,
+  RESET_FIFO_FLUSH,
+  RESET_TRACKER,
+  RESET_PIN
+} sfu_reset_kind_e;
+
+typedef enum {
+  DURING_IDLE,
+  DURING_ACCUMULATION,
+  DURING_ENGINE,
+  DURING_TX,
+  DURING_BURST
+} sfu_reset_point_e;
+
+// A soft reset or rst_n at some point of the traffic
+class sfu_reset_item;
+  int ctrl_count;
+
+  rand sfu_reset_kind_e kind;
+  rand sfu_reset_point_e point;
+  rand int delay_cycles;
+  rand bit [7:0] clear_mask;
+  rand int pin_cycles;
+
+  function new(int ctrl_count);
+    this.ctrl_count = ctrl_count;
+  endfunction
+
+  constraint c_kind {
+    kind dist {
+      RESET_RX_PATH := 3,
+      RESET_TX_ABORT := 1,
+      RESET_FIFO_FLUSH := 2,
+      RESET_TRACKER := 2,
+      RESET_PIN := 2
+    };
+  }
+
+  // where each reset can land
+  constraint c_point {
+    kind == RESET_RX_PATH -> point inside {DURING_IDLE, DURING_ACCUMULATION, DURING_ENGINE};
+    kind == RESET_TX_ABORT -> point inside {DURING_IDLE, DURING_TX};
+    kind == RESET_FIFO_FLUSH -> point inside {DURING_IDLE, DURING_BURST};
+    kind == RESET_TRACKER -> point inside {DURING_IDLE, DURING_BURST};
+    kind == RESET_PIN -> point inside {DURING_ACCUMULATION, DURING_TX, DURING_BURST};
+  }
+
+  constraint c_timing {
+    delay_cycles inside {[0 : 4000]};
+    pin_cycles inside {[1 : 20]};
+    clear_mask != 0;
+  }
+endclass
+
+typedef enum {
+  ITEM_EXCHANGE,
+  ITEM_COMMAND,
+  ITEM_TX,
+  ITEM_REGISTER,
+  ITEM_RESET
+} sfu_item_kind_e;
+
+// Next piece of traffic
+class sfu_traffic_slot;
+  rand sfu_item_kind_e kind;
+  rand int burst;
+  int fifo_depth;
+
+  function new(int fifo_depth);
+    this.fifo_depth = fifo_depth;
+  endfunction
+
+  constraint c_kind {
+    kind dist {
+      ITEM_EXCHANGE := 4,
+      ITEM_COMMAND := 3,
+      ITEM_TX := 2,
+      ITEM_REGISTER := 2,
+      ITEM_RESET := 1
+    };
+  }
+
+  constraint c_burst {
+    burst dist {1 := 2, [2 : 8] :/ 2};
+    burst <= fifo_depth;
+  }
+endclass
