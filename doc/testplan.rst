@@ -18,6 +18,18 @@ specification gives for a single path (64 units at 10 dB SNR or better,
 after the D × N × 64 × δ offset of the accumulation centre). Tags, status,
 Kused and the parity of 2D are checked exactly.
 
+The model also predicts the accumulator saturation flag, bit 19 of an RX
+entry and ``tdata[25]`` of its CIR header, from its own view of the frame.
+A sample component at the accumulator lies in −512 to 511, so a frame of at
+most 2^(ACC_WIDTH − 10) accumulated symbols can never clip (64 at 16 bits,
+1,024 at 20 bits). A test can narrow the sample bound from the ADC amplitude
+and can give a lower bound of the peak component that each symbol adds
+coherently. The frame is then called clipped when Kused times that bound
+exceeds the accumulator range by half. A frame that is neither clearly
+clean nor clearly clipped leaves the flag unchecked, and entries other
+than ``OK`` and ``RX_NO_PATH`` must carry 0. The AXI4-Stream sink checks
+every header beat against the prediction for its RX tag.
+
 Running a test
 --------------
 
@@ -195,6 +207,21 @@ Tests
    * - ``interleaved``
      - Polls, replies and finals of two controllers interleaved on
        back-to-back frames, with opposite and with equal clock offsets.
+   * - ``acc_saturation``
+     - Five frames at 0 ppm with DC removal bypassed, alternating loud and
+       quiet: a loud frame long enough to clip, a quiet one of the same
+       length, a loud short one within 2^(ACC_WIDTH − 10) symbols, and the
+       first two again, so a clean frame follows a clipped one. The sample
+       bound comes from the amplitude and noise, the coherent peak from the
+       channel model's noiseless samples. The RX result and the CIR header
+       must both carry the predicted flag. At 20 bits no frame can clip, and
+       the loud frames of 1,000 symbols must read clean.
+   * - ``random``
+     - Mixed constrained-random traffic (``+ITEMS``, 40 by default) of the
+       transactions listed below, on every controller of the build. Every
+       result is checked against the model, launches by the shaper model,
+       flight times against the truth, and each RANGE result must be in
+       the FIFO within 200 cycles of its ``RNG_HI`` write.
    * - ``cir_model``
      - At 0 ppm with DC removal off, a single-path frame and a two-path
        frame are read back on the stream under random ``tready``. The
@@ -204,6 +231,62 @@ Tests
        zero-stuffed code. The streamed samples times 2^(E + 8) must match it
        after one complex gain within 1 % of unity and with at least 30 dB
        SQNR (bit for bit with the noise off), with the peak at p.
+
+Random traffic
+--------------
+
+The random test draws each piece of traffic from a class with ``rand``
+fields and named constraints. Arrays are sized and filled in
+``post_randomize``, never by a constraint. The weights below give the
+share of each case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Class
+     - Fields and cases
+   * - ``sfu_exchange_item``
+     - Controller, distance 0.3 to 30 m, velocity up to ±5 m/s, SNR 10 to
+       30 dB (15 dB with two paths), clock offset up to ±20 ppm with the
+       limits and zero weighted up, a single path, an echo 3 to 6 dB below
+       the line of sight or a first path 3 to 6 dB below its echo, 2 to 5 ns
+       apart. Kacc 16 to 128 (96 at N = 512, 64 at N = 1,024), the reply
+       preamble 20 to 40 symbols longer or ending the accumulation on the
+       marker (one in five), poll and final of 8 to 32 symbols, remote reply
+       delay, launch leads and tags. One reply in four runs a command burst
+       while it is in the air. A reply can be missing, shorter than the
+       minimum count, cut by ``RX_ENABLE`` or by a TX that suspends the
+       receiver (one in four in all).
+   * - ``sfu_command_burst``, ``sfu_command_item``
+     - One to eight commands, a RANGE on a past exchange with valid tags,
+       with a stale poll, reply or final tag, or with the remote's
+       reception of the final before its reply, or a prediction with a
+       random controller mask. A third of them write a new presentation
+       time while they are in flight. A burst stops short of filling the
+       FIFO.
+   * - ``sfu_tx_item``
+     - A request on time, late (in the past or more than 2^39 units ahead),
+       a second one while the first is pending or in flight, or an abort
+       while pending or at a random point of the frame. A third of the
+       requests on time try a code write under the guard.
+   * - ``sfu_reg_item``
+     - Write and read back of RW registers with random strobes, writes to
+       read-only and unmapped addresses, code writes refused with the
+       receiver enabled, ``CONFIG_INFO``, and a time load, mostly to a
+       point shortly before the wrap of 2^40 so the next exchanges straddle
+       it.
+   * - ``sfu_reset_item``
+     - Receive-path reset when idle, in the accumulation or in the engine,
+       TX abort, FIFO flush of an empty FIFO or of waiting results, tracker
+       clear alone or while a command for that controller is in flight, and
+       ``rst_n`` in the accumulation, in a TX frame or in a command burst.
+
+A time load or ``rst_n`` can leave the timestamp buffers with entries that
+lie outside the tracker's age window. A command on such an exchange writes
+a state the tracker drops within CTRL_COUNT + 4 cycles, and the test waits
+out that time before it issues anything else, because the model cannot
+tell which side of the drop a command in that window lands on.
 
 Interface checks
 ----------------

@@ -4,17 +4,26 @@ class sfu_test_random extends sfu_test_reset_base;
   localparam bit [2:0] StateAccumulating = 3'd3;
 
   int items;
+  int forced_profile;
   int amplitude;
   int rx_antenna_delay;
   int tx_antenna_delay;
   longint alpha;
   longint beta;
   sfu_exchange records[$];
+  int record_epochs[$];
+
+  // A time load or rst_n starts a new epoch. A command on an older exchange can write a state
+  // whose age is already out of range, which the tracker drops within CTRL_COUNT + 4 cycles,
+  // so nothing else is issued until that time has passed.
+  int epoch;
+  bit aging_pending;
   int tally[string];
 
   function new(sfu_env env);
     super.new("random", env);
     if (!$value$plusargs("ITEMS=%d", items)) items = 40;
+    if (!$value$plusargs("PROFILE=%d", forced_profile)) forced_profile = -1;
   endfunction
 
   virtual task body();
@@ -22,7 +31,7 @@ class sfu_test_random extends sfu_test_reset_base;
     sfu_exchange_item first;
     start_watch();
     configure();
-    slot = new(env.fifo_depth);
+    slot = new();
 
     // two exchanges give the commands something to work on
     for (int i = 0; i < 2; i++) begin
@@ -35,7 +44,7 @@ class sfu_test_random extends sfu_test_reset_base;
       $display("[%0t] item %0d: %s", $time, i, slot.kind.name());
       case (slot.kind)
         ITEM_EXCHANGE: exchange_item(new_exchange_item());
-        ITEM_COMMAND: command_item(slot.burst);
+        ITEM_COMMAND: command_item();
         ITEM_TX: tx_item();
         ITEM_REGISTER: register_item();
         ITEM_RESET: reset_item();
@@ -75,7 +84,11 @@ class sfu_test_random extends sfu_test_reset_base;
   function sfu_exchange_item new_exchange_item();
     sfu_exchange_item item;
     item = new(env.ctrl_count, env.fft_n);
-    if (!item.randomize()) error("exchange failed to randomize");
+    if (forced_profile < 0) begin
+      if (!item.randomize()) error("exchange failed to randomize");
+    end else if (!item.randomize() with {profile == sfu_path_profile_e'(forced_profile);}) begin
+      error("exchange failed to randomize");
+    end
     return item;
   endfunction
 
@@ -113,9 +126,11 @@ class sfu_test_random extends sfu_test_reset_base;
     longint launch;
     longint marker_phys;
     string what;
+    wait_air_clear();
     what = item.sprint();
     $display("%s", what);
     count({"exchange ", item.profile.name()});
+    count({"reply ", item.fault.name()});
     if (item.marker_ends) count("exchange ended by the marker");
     set_channel(item);
     snr_db = item.snr_db;
@@ -137,14 +152,10 @@ class sfu_test_random extends sfu_test_reset_base;
 
     // reply after the remote's own delay
     ex.tx2r = wrap40(ex.rx1r + longint'(reply_symbols + item.reply_delay_symbols) * env.fft_n * 64);
-    sfu_model_remote_tx(ex.tx2r, reply_symbols);
     ex.reply_tag = env.tlm.rx_tag;
-    env.set_rx_enable(1);
-    receive(item.ppm, (reply_symbols + item.reply_delay_symbols + 10) * env.fft_n / 2 + 4000,
-            $sformatf("reply of ctrl %0d", ex.ctrl), rx);
-    env.set_rx_enable(0);
-    ex.rx_ok = (rx != null && rx.status == ST_OK);
-    ex.rx2 = (rx != null) ? rx.stamp : 0;
+    if (item.fault != REPLY_MISSING) sfu_model_remote_tx(ex.tx2r, reply_symbols);
+    if (item.fault == REPLY_CLEAN) clean_reply(item, ex);
+    else faulty_reply(item);
 
     // final
     ex.final_tag = item.final_tag;
@@ -156,8 +167,139 @@ class sfu_test_random extends sfu_test_reset_base;
     ex.true_tof = sfu_model_flight_units(real'(marker_phys));
 
     records.push_back(ex);
-    if (records.size() > 24) void'(records.pop_front());
+    record_epochs.push_back(epoch);
+    if (records.size() > 24) begin
+      void'(records.pop_front());
+      void'(record_epochs.pop_front());
+    end
     if (item.range_now && ex.rx_ok) range_item(ex);
+    dump_packets();
+  endtask
+
+  // streamed CIRs for offline study, one file per RX tag
+  task dump_packets();
+    string prefix;
+    int fd;
+    bit [63:0] beat;
+    if (!$value$plusargs("CIR_DUMP=%s", prefix)) return;
+    env.wait_cycles(2 * env.fft_n);
+    foreach (env.axis.packets[i]) begin
+      fd = $fopen($sformatf("%s%0d.txt", prefix, env.axis.packets[i].beats[0][7:0]), "w");
+      for (int m = 1; m < env.axis.packets[i].beats.size(); m++) begin
+        beat = env.axis.packets[i].beats[m];
+        $fdisplay(fd, "%0d %0d\n%0d %0d", $signed(beat[15:0]), $signed(beat[31:16]),
+                  $signed(beat[47:32]), $signed(beat[63:48]));
+      end
+      $fclose(fd);
+    end
+    env.axis.packets.delete();
+  endtask
+
+  // A burst may run while the reply is in the air. Its results all come before the RX result,
+  // because the reply's preamble starts several symbols after the burst.
+  task clean_reply(sfu_exchange_item item, sfu_exchange ex);
+    sfu_result results[$];
+    sfu_result rx;
+    int expected;
+    int max_cycles;
+    max_cycles = (reply_symbols + item.reply_delay_symbols + 10) * env.fft_n / 2 + 4000;
+    env.set_rx_enable(1);
+    expected = 0;
+    if (item.commands_in_reply && records.size() > 0) begin
+      count("commands during a reply");
+      issue_burst(expected);
+      expect_reply(item.ppm, $sformatf("reply of ctrl %0d", ex.ctrl));
+      collect(expected + 1, max_cycles, results);
+      check_range_latency();
+      settle_aging();
+      rx = null;
+      foreach (results[i]) if (results[i].kind == RES_TYPE_RX) rx = results[i];
+    end else begin
+      receive(item.ppm, max_cycles, $sformatf("reply of ctrl %0d", ex.ctrl), rx);
+    end
+    env.set_rx_enable(0);
+    ex.rx_ok = (rx != null && rx.status == ST_OK);
+    ex.rx2 = (rx != null) ? rx.stamp : 0;
+  endtask
+
+  // RX expectation of the frame the model scheduled last
+  function void expect_reply(real ppm, string what);
+    real true_sys;
+    true_sys = sfu_model_arrival_phys() - rx_delay + real'(env.time_offset);
+    if (true_sys >= real'(TIME_MOD)) true_sys = true_sys - real'(TIME_MOD);
+    env.tlm.expect_rx_ok(true_sys, ppm * 1.0e-6, expected_kused(), rx_tolerance, what);
+  endfunction
+
+  // A reply that never comes, or ends in an error result
+  task faulty_reply(sfu_exchange_item item);
+    sfu_result results[$];
+    longint launch;
+    longint req_cycle;
+    int tag;
+    int frame_cycles;
+    bit seen;
+    frame_cycles = (reply_symbols + item.reply_delay_symbols + 10) * env.fft_n / 2;
+    case (item.fault)
+      REPLY_MISSING: begin
+        env.set_rx_enable(1);
+        env.wait_cycles(frame_cycles);
+        env.set_rx_enable(0);
+      end
+      REPLY_SHORT_PREAMBLE: begin
+        env.configure_rx(acc_symbols, acc_symbols + 1);
+        env.tlm.expect_rx_error(ST_RX_SHORT_PREAMBLE, "reply below the minimum count");
+        env.set_rx_enable(1);
+        collect(1, frame_cycles + 4000, results);
+        env.set_rx_enable(0);
+        env.configure_rx(acc_symbols, 1);
+      end
+      REPLY_RX_DISABLED: begin
+        env.set_rx_enable(1);
+        wait_accumulation(frame_cycles, seen);
+        if (!seen) return;
+        env.wait_cycles(item.fault_delay % (acc_symbols * env.fft_n / 4));
+        env.tlm.expect_rx_error(ST_RX_ABORTED, "reply cut by RX_ENABLE");
+        env.set_rx_enable(0);
+        collect(1, 2000, results);
+      end
+      REPLY_TX_SUSPENDS: begin
+        // The receiver stays enabled until the abort is popped, so the suspension, not
+        // RX_ENABLE, ends the frame.
+        env.set_rx_enable(1);
+        wait_accumulation(frame_cycles, seen);
+        if (!seen) return;
+        tag = $urandom_range(0, 255);
+        launch = launch_time(100 + $urandom_range(0, 200), $urandom_range(0, 1),
+                             6'($urandom_range(0, 63)));
+        env.tlm.expect_rx_error(ST_RX_ABORTED, "reply cut by a TX");
+        env.tx_request(launch, 4, 8'(tag), req_cycle);
+        collect(1, 2000, results);
+        env.set_rx_enable(0);
+        env.tlm.expect_tx(launch, 4, 8'(tag), ST_OK, "TX that suspended the receiver");
+        env.wait_launch(2000 + 5 * env.fft_n, seen_launch);
+        env.check_launch(seen_launch, launch, 4, "TX that suspended the receiver");
+        collect(1, 400, results);
+      end
+      default: ;
+    endcase
+  endtask
+
+  sfu_launch seen_launch;
+
+  // poll STATUS until the frame accumulates
+  task wait_accumulation(int max_cycles, output bit seen);
+    bit [31:0] status;
+    longint start;
+    start = env.vclk.cycle;
+    seen  = 0;
+    do begin
+      env.read_reg(REG_STATUS, status);
+      if (env.vclk.cycle - start > max_cycles) begin
+        error($sformatf("no accumulation seen, STATUS 0x%08h", status));
+        return;
+      end
+    end while (status[2:0] != StateAccumulating);
+    seen = 1;
   endtask
 
   // RANGE of a fresh exchange, the flight time against the truth
@@ -175,23 +317,32 @@ class sfu_test_random extends sfu_test_reset_base;
             "ctrl %0d flight time %0.2f units, truth %0.2f", ex.ctrl, tof_units, ex.true_tof));
   endtask
 
-  // Commands and predictions issued back to back. The burst stops short of filling the FIFO,
-  // because nothing is popped while it is written.
-  task command_item(int burst);
+  task command_item();
+    sfu_result results[$];
+    int expected;
+    if (records.size() == 0) return;
+    issue_burst(expected);
+    collect(expected, 400 + 40 * expected, results);
+    check_range_latency();
+    settle_aging();
+  endtask
+
+  // Commands and predictions issued back to back, stopping short of a full FIFO because
+  // nothing is popped while they are written
+  task issue_burst(output int expected);
+    sfu_command_burst burst;
     sfu_command_item cmd;
     sfu_exchange ex;
-    sfu_result results[$];
     longint shift;
-    int expected;
     int results_of;
-    if (records.size() == 0) return;
-    cmd = new(env.ctrl_count, records.size());
+    burst = new(env.ctrl_count, records.size(), env.fifo_depth);
+    if (!burst.randomize()) error("command burst failed to randomize");
     expected = 0;
     range_write_cycles.delete();
     env.tracker_entries.delete();
     env.tracker_cycles.delete();
-    for (int b = 0; b < burst; b++) begin
-      if (!cmd.randomize()) error("command failed to randomize");
+    foreach (burst.commands[b]) begin
+      cmd = burst.commands[b];
       results_of = 1;
       if (cmd.kind == COMMAND_PREDICT) begin
         results_of = 0;
@@ -201,6 +352,7 @@ class sfu_test_random extends sfu_test_reset_base;
       expected += results_of;
       count({"command ", cmd.kind.name()});
       ex = copy_exchange(records[cmd.pick]);
+      if (cmd.kind != COMMAND_PREDICT && record_epochs[cmd.pick] != epoch) aging_pending = 1;
       shift = $urandom_range(0, 2000);
       case (cmd.kind)
         COMMAND_PREDICT: begin
@@ -220,9 +372,17 @@ class sfu_test_random extends sfu_test_reset_base;
         count("Tp moved in flight");
         env.set_pres_time(wrap40(ex.rx2 + longint'(cmd.tp_ahead_cycles) * 128));
       end
+      if (aging_pending) begin
+        count("command on an older epoch");
+        break;
+      end
     end
-    collect(expected, 400 + 40 * expected, results);
-    check_range_latency();
+  endtask
+
+  task settle_aging();
+    if (!aging_pending) return;
+    env.wait_cycles(2 * (env.ctrl_count + 4));
+    aging_pending = 0;
   endtask
 
   function sfu_exchange copy_exchange(sfu_exchange ex);
@@ -384,7 +544,7 @@ class sfu_test_random extends sfu_test_reset_base;
     if (!item.randomize()) error("register access failed to randomize");
     count({"register ", item.kind.name()});
     case (item.kind)
-      REG_WRITE_READ: begin
+      ACCESS_WRITE_READ: begin
         index = item.index % rw_addr.size();
         data  = item.data;
         if (rw_addr[index] == REG_RX_TAG) begin
@@ -400,26 +560,37 @@ class sfu_test_random extends sfu_test_reset_base;
                     "register 0x%03h after a write with strobes %b", rw_addr[index], item.strobes));
         end
       end
-      REG_READ_ONLY_WRITE: begin
+      ACCESS_READ_ONLY: begin
         index = item.index % read_only.size();
         env.apb.write(read_only[index], item.data, err);
         if (!err)
           error($sformatf("write to read-only register 0x%03h without PSLVERR", read_only[index]));
         check_reg(REG_ID, SFU_ID_VALUE, '1, "ID after a refused write");
       end
-      REG_UNMAPPED: begin
+      ACCESS_UNMAPPED: begin
         index = item.index % unmapped.size();
         if (item.data[0]) env.apb.write(unmapped[index], item.data, err);
         else env.apb.read(unmapped[index], data, err);
         if (!err) error($sformatf("access to unmapped 0x%03h without PSLVERR", unmapped[index]));
       end
-      REG_CODE_REFUSED: begin
+      ACCESS_CODE_REFUSED: begin
         env.set_rx_enable(1);
         check_reg(REG_STATUS, 32'h800, 32'h800, "code guard with the receiver enabled");
         refused_code_write("receiver enabled");
         env.set_rx_enable(0);
       end
-      REG_CONFIG_READ: begin
+      ACCESS_TIME_LOAD: begin
+        if (item.near_wrap) load_time(TIME_MOD - longint'(item.wrap_cycles) * 128);
+        else load_time({item.data, 8'h00} & TIME_MASK);
+        $display("system time loaded, now 0x%010h", env.sys_now());
+
+        // A load can make an age negative only for a while, so the model ages at the load.
+        env.tlm.age(env.sys_now());
+        epoch++;
+        aging_pending = 1;
+        settle_aging();
+      end
+      ACCESS_CONFIG_READ: begin
         check_reg(REG_CONFIG_INFO, {
                   8'(env.fifo_depth), 8'(env.acc_width), 8'(env.ctrl_count), 8'($clog2(env.fft_n))
                   }, '1, "CONFIG_INFO");
@@ -449,21 +620,14 @@ class sfu_test_random extends sfu_test_reset_base;
 
   // a frame in the air whose accumulation has started
   task frame_in_accumulation();
-    bit [31:0] status;
-    longint start;
+    bit seen;
+    wait_air_clear();
     acc_symbols = env.tlm.acc_count();
     reply_symbols = acc_symbols + 20;
     set_channel(new_exchange_item());
     schedule_frame(reply_symbols, 2);
     env.set_rx_enable(1);
-    start = env.vclk.cycle;
-    do begin
-      env.read_reg(REG_STATUS, status);
-      if (env.vclk.cycle - start > (reply_symbols + 4) * env.fft_n / 2) begin
-        error($sformatf("no accumulation seen, STATUS 0x%08h", status));
-        return;
-      end
-    end while (status[2:0] != StateAccumulating);
+    wait_accumulation((reply_symbols + 4) * env.fft_n / 2, seen);
   endtask
 
   task rx_path_reset(sfu_reset_item item);
@@ -505,11 +669,13 @@ class sfu_test_random extends sfu_test_reset_base;
     mask = item.clear_mask;
     if (item.point == DURING_BURST && records.size() > 0) begin
       ex = records[records.size()-1];
+      if (record_epochs[records.size()-1] != epoch) aging_pending = 1;
       mask[ex.ctrl] = 1'b1;
       env.tlm.tracker_clear(mask);
       range_command(ex, ex.ctrl, $urandom_range(0, 500));
       env.write_reg(REG_SOFT_RESET, 32'(mask) << SRST_TRK_CLEAR_LSB);
       collect(1, 400, results);
+      settle_aging();
     end else begin
       env.tlm.tracker_clear(mask);
       env.write_reg(REG_SOFT_RESET, 32'(mask) << SRST_TRK_CLEAR_LSB);
@@ -542,6 +708,7 @@ class sfu_test_random extends sfu_test_reset_base;
     endcase
     env.apply_reset(item.pin_cycles);
     env.learn_offset();
+    epoch++;
     env.dac.launches.delete();
     if (sfu_shaper_pulse_count() != 0) void'(sfu_shaper_check_frame(0, 1));
     env.axis.packets.delete();

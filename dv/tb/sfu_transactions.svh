@@ -6,6 +6,14 @@ typedef enum {
   PATH_WEAK_FIRST
 } sfu_path_profile_e;
 
+typedef enum {
+  REPLY_CLEAN,
+  REPLY_MISSING,
+  REPLY_SHORT_PREAMBLE,
+  REPLY_RX_DISABLED,
+  REPLY_TX_SUSPENDS
+} sfu_reply_fault_e;
+
 // One ranging exchange with a controller: poll, reply and final
 class sfu_exchange_item;
   int ctrl_count;
@@ -29,6 +37,9 @@ class sfu_exchange_item;
   rand bit [7:0] poll_tag;
   rand bit [7:0] final_tag;
   rand bit range_now;
+  rand sfu_reply_fault_e fault;
+  rand bit commands_in_reply;
+  rand int fault_delay;
 
   // filled in post_randomize
   real ppm;
@@ -86,6 +97,19 @@ class sfu_exchange_item;
 
   constraint c_range {range_now dist {1 := 3, 0 := 1};}
 
+  constraint c_fault {
+    fault dist {
+      REPLY_CLEAN := 12,
+      REPLY_MISSING := 1,
+      REPLY_SHORT_PREAMBLE := 1,
+      REPLY_RX_DISABLED := 1,
+      REPLY_TX_SUSPENDS := 1
+    };
+    fault != REPLY_CLEAN -> !range_now;
+    commands_in_reply dist {0 := 3, 1 := 1};
+    fault_delay inside {[0 : 4000]};
+  }
+
   function void post_randomize();
     ppm = ppm_tenths / 10.0;
     distance_m = distance_cm / 100.0;
@@ -97,7 +121,7 @@ class sfu_exchange_item;
 
   function string sprint();
     return $sformatf(
-        "exchange ctrl %0d %0.2f m %0.2f m/s %0d dB %0.1f ppm %s Kacc %0d reply %0d poll %0d tags %0d/%0d",
+        "exchange ctrl %0d %0.2f m %0.2f m/s %0d dB %0.1f ppm %s Kacc %0d reply %0d poll %0d tags %0d/%0d %s",
         ctrl,
         distance_m,
         velocity_mps,
@@ -108,7 +132,8 @@ class sfu_exchange_item;
         reply_symbols,
         poll_symbols,
         poll_tag,
-        final_tag
+        final_tag,
+        fault.name()
     );
   endfunction
 endclass
@@ -171,6 +196,35 @@ class sfu_command_item;
   }
 endclass
 
+// Commands issued back to back; the items are made once the length is known
+class sfu_command_burst;
+  int ctrl_count;
+  int exchanges;
+  int fifo_depth;
+
+  rand int length;
+  sfu_command_item commands[];
+
+  function new(int ctrl_count, int exchanges, int fifo_depth);
+    this.ctrl_count = ctrl_count;
+    this.exchanges  = exchanges;
+    this.fifo_depth = fifo_depth;
+  endfunction
+
+  constraint c_length {
+    length dist {1 := 2, [2 : 8] :/ 2};
+    length <= fifo_depth;
+  }
+
+  function void post_randomize();
+    commands = new[length];
+    foreach (commands[i]) begin
+      commands[i] = new(ctrl_count, exchanges);
+      if (!commands[i].randomize()) $error("command %0d of a burst failed to randomize", i);
+    end
+  endfunction
+endclass
+
 typedef enum {
   TX_ON_TIME,
   TX_LATE,
@@ -215,11 +269,12 @@ class sfu_tx_item;
 endclass
 
 typedef enum {
-  REG_WRITE_READ,
-  REG_READ_ONLY_WRITE,
-  REG_UNMAPPED,
-  REG_CODE_REFUSED,
-  REG_CONFIG_READ
+  ACCESS_WRITE_READ,
+  ACCESS_READ_ONLY,
+  ACCESS_UNMAPPED,
+  ACCESS_CODE_REFUSED,
+  ACCESS_CONFIG_READ,
+  ACCESS_TIME_LOAD
 } sfu_reg_kind_e;
 
 // Register access from the host
@@ -229,6 +284,8 @@ class sfu_reg_item;
   rand bit [31:0] data;
   rand bit [3:0] strobes;
   rand int code_word;
+  rand bit near_wrap;
+  rand int wrap_cycles;
   int code_words;
 
   function new(int code_words);
@@ -237,12 +294,19 @@ class sfu_reg_item;
 
   constraint c_kind {
     kind dist {
-      REG_WRITE_READ := 4,
-      REG_READ_ONLY_WRITE := 1,
-      REG_UNMAPPED := 1,
-      REG_CODE_REFUSED := 2,
-      REG_CONFIG_READ := 1
+      ACCESS_WRITE_READ := 4,
+      ACCESS_READ_ONLY := 1,
+      ACCESS_UNMAPPED := 1,
+      ACCESS_CODE_REFUSED := 2,
+      ACCESS_CONFIG_READ := 1,
+      ACCESS_TIME_LOAD := 1
     };
+  }
+
+  // a load close before the wrap of 2^40 lets the next exchanges straddle it
+  constraint c_time {
+    near_wrap dist {1 := 3, 0 := 1};
+    wrap_cycles inside {[1000 : 60000]};
   }
 
   constraint c_fields {
@@ -319,12 +383,6 @@ typedef enum {
 // Next piece of traffic
 class sfu_traffic_slot;
   rand sfu_item_kind_e kind;
-  rand int burst;
-  int fifo_depth;
-
-  function new(int fifo_depth);
-    this.fifo_depth = fifo_depth;
-  endfunction
 
   constraint c_kind {
     kind dist {
@@ -334,10 +392,5 @@ class sfu_traffic_slot;
       ITEM_REGISTER := 2,
       ITEM_RESET := 1
     };
-  }
-
-  constraint c_burst {
-    burst dist {1 := 2, [2 : 8] :/ 2};
-    burst <= fifo_depth;
   }
 endclass
