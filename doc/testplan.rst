@@ -219,9 +219,15 @@ Tests
    * - ``random``
      - Mixed constrained-random traffic (``+ITEMS``, 40 by default) of the
        transactions listed below, on every controller of the build. Every
-       result is checked against the model, launches by the shaper model,
-       flight times against the truth, and each RANGE result must be in
-       the FIFO within 200 cycles of its ``RNG_HI`` write.
+       result is checked against the model and every launch by the shaper
+       model. On a single path the RX timestamp must be within 64 units of
+       the truth and the flight time within 128. With two paths the bound
+       is the search-back window, because the detector may rightly take a
+       sidelobe of the stronger path, and the edge it reports is checked
+       instead against the threshold rule applied to the streamed CIR
+       (``RX_PEAK`` against its strongest sample). Each RANGE result must
+       be in the FIFO within 200 cycles of its ``RNG_HI`` write.
+       ``+PROFILE=n`` holds every exchange to one path profile.
    * - ``cir_model``
      - At 0 ppm with DC removal off, a single-path frame and a two-path
        frame are read back on the stream under random ``tready``. The

@@ -138,7 +138,9 @@ class sfu_test_random extends sfu_test_reset_base;
     reply_symbols = item.reply_symbols;
     acc_symbols = item.acc_symbols;
     if (acc_symbols != env.tlm.acc_symbols) env.configure_rx(acc_symbols, 1);
-    rx_tolerance = (item.profile == PATH_LOS) ? 64 : 128;
+    // With two paths the detector may take a sidelobe of the stronger one anywhere in its
+    // search-back window, which its own check below covers, so the truth bound is the window.
+    rx_tolerance = (item.profile == PATH_LOS) ? 64 : (env.fft_n / 8 + 2) * 64;
     ex = new();
     ex.ctrl = item.ctrl;
 
@@ -207,7 +209,7 @@ class sfu_test_random extends sfu_test_reset_base;
     expected = 0;
     if (item.commands_in_reply && records.size() > 0) begin
       count("commands during a reply");
-      issue_burst(expected);
+      issue_burst(env.fifo_depth - 1, expected);
       expect_reply(item.ppm, $sformatf("reply of ctrl %0d", ex.ctrl));
       collect(expected + 1, max_cycles, results);
       check_range_latency();
@@ -220,6 +222,103 @@ class sfu_test_random extends sfu_test_reset_base;
     env.set_rx_enable(0);
     ex.rx_ok = (rx != null && rx.status == ST_OK);
     ex.rx2 = (rx != null) ? rx.stamp : 0;
+    if (ex.rx_ok) check_detector(rx);
+  endtask
+
+  // The detector's edge against the rule applied to the streamed CIR. The stream keeps the top
+  // 16 of 24 bits, so samples within a few percent of the threshold are left undecided.
+  task check_detector(sfu_result rx);
+    sfu_cir_packet packet;
+    bit [31:0] peak_reg;
+    bit signed [15:0] part_i;
+    bit signed [15:0] part_q;
+    real magnitude[];
+    real a;
+    real b;
+    real noise_mean;
+    real threshold;
+    int peak_index;
+    int window;
+    int earliest;
+    int latest;
+    int edge_low;
+    int edge_high;
+    int index;
+    bit found;
+
+    packet = null;
+    for (int i = 0; i < 8 * env.fft_n && packet == null; i++) begin
+      if (env.axis.packets.size() > 0) begin
+        packet = env.axis.packets.pop_front();
+        if (packet.beats[0][7:0] != rx.tag || packet.truncated ||
+            packet.beats.size() != env.fft_n / 2 + 1)
+          packet = null;
+      end else @(env.vclk.cb);
+    end
+    if (packet == null) begin
+      error($sformatf("no complete CIR packet for RX tag %0d", rx.tag));
+      return;
+    end
+    env.read_reg(REG_RX_PEAK, peak_reg);
+    count("detector checked");
+
+    // magnitudes, peak and noise mean as the detector forms them
+    magnitude = new[env.fft_n];
+    peak_index = 0;
+    noise_mean = 0.0;
+    for (int m = 1; m <= env.fft_n / 2; m++) begin
+      for (int h = 0; h < 2; h++) begin
+        part_i = packet.beats[m][32*h+:16];
+        part_q = packet.beats[m][32*h+16+:16];
+        a = (part_i < 0) ? -real'(part_i) : real'(part_i);
+        b = (part_q < 0) ? -real'(part_q) : real'(part_q);
+        index = 2 * (m - 1) + h;
+        magnitude[index] = (a > b) ? a + b / 2.0 : b + a / 2.0;
+        if (magnitude[index] > magnitude[peak_index]) peak_index = index;
+        if (index >= 3 * env.fft_n / 4) noise_mean += magnitude[index] / (env.fft_n / 4);
+      end
+    end
+    threshold = 4.0 * noise_mean;
+    if (magnitude[peak_index] / 8.0 > threshold) threshold = magnitude[peak_index] / 8.0;
+    if (peak_reg[16+:12] != peak_index && magnitude[peak_reg[16+:12]] < 0.98 * magnitude[peak_index])
+      error($sformatf(
+            "RX tag %0d: RX_PEAK index %0d, strongest streamed sample %0d",
+            rx.tag,
+            peak_reg[16+:12],
+            peak_index
+            ));
+
+    // edge range by the rule, in samples after the window start
+    window = env.fft_n / 8;
+    earliest = -1;
+    latest = -1;
+    for (int k = 0; k <= window; k++) begin
+      index = (peak_index - window + k + env.fft_n) % env.fft_n;
+      if (earliest < 0 && magnitude[index] > 0.97 * threshold - 2.0) earliest = k;
+      if (latest < 0 && magnitude[index] > 1.03 * threshold + 2.0) latest = k;
+    end
+
+    // edges the reported position allows, from 28 to 244 units after (e - 1) x 64
+    edge_low = ((rx.value24 - 244 + 64 * env.fft_n) / 64 + 1) % env.fft_n;
+    edge_high = ((rx.value24 - 28 + 64 * env.fft_n) / 64 + 1) % env.fft_n;
+    found = 0;
+    for (int e = edge_low; e != (edge_high + 1) % env.fft_n; e = (e + 1) % env.fft_n) begin
+      index = (e - (peak_index - window) + 2 * env.fft_n) % env.fft_n;
+      if (index >= earliest && index <= latest) found = 1;
+    end
+    if (!found)
+      error($sformatf(
+            "RX tag %0d: first path %0d/64 gives an edge of %0d to %0d, the rule on the streamed CIR gives %0d to %0d (peak %0d at %0d, threshold %0.1f)",
+            rx.tag,
+            rx.value24,
+            edge_low,
+            edge_high,
+            (peak_index - window + earliest + env.fft_n) % env.fft_n,
+            (peak_index - window + latest + env.fft_n) % env.fft_n,
+            int'(magnitude[peak_index]),
+            peak_index,
+            threshold
+            ));
   endtask
 
   // RX expectation of the frame the model scheduled last
@@ -321,7 +420,7 @@ class sfu_test_random extends sfu_test_reset_base;
     sfu_result results[$];
     int expected;
     if (records.size() == 0) return;
-    issue_burst(expected);
+    issue_burst(env.fifo_depth, expected);
     collect(expected, 400 + 40 * expected, results);
     check_range_latency();
     settle_aging();
@@ -329,7 +428,7 @@ class sfu_test_random extends sfu_test_reset_base;
 
   // Commands and predictions issued back to back, stopping short of a full FIFO because
   // nothing is popped while they are written
-  task issue_burst(output int expected);
+  task issue_burst(input int room, output int expected);
     sfu_command_burst burst;
     sfu_command_item cmd;
     sfu_exchange ex;
@@ -348,7 +447,7 @@ class sfu_test_random extends sfu_test_reset_base;
         results_of = 0;
         for (int c = 0; c < env.ctrl_count; c++) if (cmd.mask[c]) results_of++;
       end
-      if (expected + results_of > env.fifo_depth) break;
+      if (expected + results_of > room) break;
       expected += results_of;
       count({"command ", cmd.kind.name()});
       ex = copy_exchange(records[cmd.pick]);
