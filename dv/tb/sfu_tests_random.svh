@@ -10,6 +10,8 @@ class sfu_test_random extends sfu_test_reset_base;
   int tx_antenna_delay;
   longint alpha;
   longint beta;
+  bit settings_drawn;
+  int frames_checked;
   sfu_exchange records[$];
   int record_epochs[$];
 
@@ -63,7 +65,8 @@ class sfu_test_random extends sfu_test_reset_base;
 
   // Register state is drawn once and restored after every rst_n.
   task configure();
-    if (rx_antenna_delay == 0 && tx_antenna_delay == 0) begin
+    if (!settings_drawn) begin
+      settings_drawn = 1;
       rx_antenna_delay = $urandom_range(0, 600);
       tx_antenna_delay = $urandom_range(0, 600);
       alpha = $urandom_range(16'h1000, 16'hC000);
@@ -175,26 +178,6 @@ class sfu_test_random extends sfu_test_reset_base;
       void'(record_epochs.pop_front());
     end
     if (item.range_now && ex.rx_ok) range_item(ex);
-    dump_packets();
-  endtask
-
-  // streamed CIRs for offline study, one file per RX tag
-  task dump_packets();
-    string prefix;
-    int fd;
-    bit [63:0] beat;
-    if (!$value$plusargs("CIR_DUMP=%s", prefix)) return;
-    env.wait_cycles(2 * env.fft_n);
-    foreach (env.axis.packets[i]) begin
-      fd = $fopen($sformatf("%s%0d.txt", prefix, env.axis.packets[i].beats[0][7:0]), "w");
-      for (int m = 1; m < env.axis.packets[i].beats.size(); m++) begin
-        beat = env.axis.packets[i].beats[m];
-        $fdisplay(fd, "%0d %0d\n%0d %0d", $signed(beat[15:0]), $signed(beat[31:16]),
-                  $signed(beat[47:32]), $signed(beat[63:48]));
-      end
-      $fclose(fd);
-    end
-    env.axis.packets.delete();
   endtask
 
   // A burst may run while the reply is in the air. Its results all come before the RX result,
@@ -224,6 +207,21 @@ class sfu_test_random extends sfu_test_reset_base;
     ex.rx2 = (rx != null) ? rx.stamp : 0;
     if (ex.rx_ok) check_detector(rx);
   endtask
+
+  // streamed CIR for offline study, one file per checked frame
+  function void dump_packet(sfu_cir_packet packet);
+    string prefix;
+    int fd;
+    bit [63:0] beat;
+    if (!$value$plusargs("CIR_DUMP=%s", prefix)) return;
+    fd = $fopen($sformatf("%s%0d_tag%0d.txt", prefix, frames_checked, packet.beats[0][7:0]), "w");
+    for (int m = 1; m < packet.beats.size(); m++) begin
+      beat = packet.beats[m];
+      $fdisplay(fd, "%0d %0d\n%0d %0d", $signed(beat[15:0]), $signed(beat[31:16]),
+                $signed(beat[47:32]), $signed(beat[63:48]));
+    end
+    $fclose(fd);
+  endfunction
 
   // The detector's edge against the rule applied to the streamed CIR. The stream keeps the top
   // 16 of 24 bits, so samples within a few percent of the threshold are left undecided.
@@ -261,6 +259,8 @@ class sfu_test_random extends sfu_test_reset_base;
     end
     env.read_reg(REG_RX_PEAK, peak_reg);
     count("detector checked");
+    frames_checked++;
+    dump_packet(packet);
 
     // magnitudes, peak and noise mean as the detector forms them
     magnitude = new[env.fft_n];
