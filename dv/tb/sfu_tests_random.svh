@@ -510,9 +510,8 @@ class sfu_test_random extends sfu_test_reset_base;
     longint launch;
     longint second;
     longint req_cycle;
-    longint abort_cycle;
     int frame_cycles;
-    tx = new(env.fft_n);
+    tx = new();
     if (!tx.randomize()) error("TX request failed to randomize");
     count({"tx ", tx.kind.name()});
     launch = launch_time(tx.lead_cycles, tx.lane, tx.fine);
@@ -521,7 +520,7 @@ class sfu_test_random extends sfu_test_reset_base;
       TX_ON_TIME: begin
         env.tlm.expect_tx(launch, tx.symbols, tx.tag, ST_OK, "TX on time");
         env.tx_request(launch, tx.symbols, tx.tag, req_cycle);
-        if (tx.code_write) refused_code_write("TX pending");
+        if (tx.code_write) refused_code_write("TX pending", $urandom_range(0, env.fft_n / 64 - 1));
         env.wait_launch(tx.lead_cycles + 2000 + frame_cycles, seen);
         env.check_launch(seen, launch, tx.symbols, "TX on time");
         collect(1, 400, results);
@@ -586,13 +585,10 @@ class sfu_test_random extends sfu_test_reset_base;
   endtask
 
   // CODE and CODE_COMMIT under the code guard leave the code alone
-  task refused_code_write(string what);
+  task refused_code_write(string what, int w);
     bit [31:0] word;
-    bit [31:0] unused;
     bit err;
-    int w;
     count("refused code write");
-    w = $urandom_range(0, env.fft_n / 64 - 1);
     for (int i = 0; i < 16; i++) word[2*i+:2] = env.code_chips[16*w+i];
     env.apb.write(REG_CODE_BASE + 12'(4 * w), ~word, err);
     if (!err) error($sformatf("%s: CODE write under the guard without PSLVERR", what));
@@ -675,7 +671,7 @@ class sfu_test_random extends sfu_test_reset_base;
       ACCESS_CODE_REFUSED: begin
         env.set_rx_enable(1);
         check_reg(REG_STATUS, 32'h800, 32'h800, "code guard with the receiver enabled");
-        refused_code_write("receiver enabled");
+        refused_code_write("receiver enabled", item.code_word);
         env.set_rx_enable(0);
       end
       ACCESS_TIME_LOAD: begin

@@ -21,9 +21,9 @@ class sfu_exchange_item;
 
   rand int ctrl;
   rand int distance_cm;
-  rand int velocity_cmps;
+  rand int speed_code;
   rand int snr_db;
-  rand int ppm_tenths;
+  rand int clock_code;
   rand sfu_path_profile_e profile;
   rand int echo_delay_tenths_ns;
   rand int weaker_db;
@@ -56,14 +56,17 @@ class sfu_exchange_item;
 
   constraint c_ctrl {ctrl inside {[0 : ctrl_count - 1]};}
 
+  // Signed quantities are drawn with an offset, because the second simulator's solver
+  // mishandles negative ranges.
   constraint c_geometry {
     distance_cm inside {[30 : 3000]};
-    velocity_cmps dist {0 := 3, [-500 : -1] :/ 1, [1 : 500] :/ 1};
+    speed_code dist {500 := 3, [0 : 499] :/ 1, [501 : 1000] :/ 1};
   }
 
+  // clock offset in 0.1 ppm steps from -20 ppm
   constraint c_clock {
-    ppm_tenths inside {[-200 : 200]};
-    ppm_tenths dist {-200 := 1, 200 := 1, 0 := 1, [-199 : -1] :/ 2, [1 : 199] :/ 2};
+    clock_code inside {[0 : 400]};
+    clock_code dist {0 := 1, 400 := 1, 200 := 1, [1 : 199] :/ 2, [201 : 399] :/ 2};
   }
 
   constraint c_profile {
@@ -105,15 +108,14 @@ class sfu_exchange_item;
       REPLY_RX_DISABLED := 1,
       REPLY_TX_SUSPENDS := 1
     };
-    fault != REPLY_CLEAN -> !range_now;
     commands_in_reply dist {0 := 3, 1 := 1};
     fault_delay inside {[0 : 4000]};
   }
 
   function void post_randomize();
-    ppm = ppm_tenths / 10.0;
+    ppm = (clock_code - 200) / 10.0;
     distance_m = distance_cm / 100.0;
-    velocity_mps = velocity_cmps / 100.0;
+    velocity_mps = (speed_code - 500) / 100.0;
     los_phase = $urandom_range(0, 628) / 100.0;
     echo_phase = $urandom_range(0, 628) / 100.0;
     remote_offset = {$urandom(), $urandom()} & ((64'd1 << 40) - 1);
@@ -156,10 +158,14 @@ class sfu_command_item;
   rand int ctrl;
   rand bit [7:0] mask;
   rand int pick;
-  rand int rx3_shift;
+  rand int rx3_code;
   rand bit move_tp;
-  rand int tp_ahead_cycles;
+  rand int tp_code;
   rand int stale_step;
+
+  // filled in post_randomize
+  int rx3_shift;
+  int tp_ahead_cycles;
 
   function new(int ctrl_count, int exchanges);
     this.ctrl_count = ctrl_count;
@@ -186,14 +192,19 @@ class sfu_command_item;
 
   // small shifts keep the intervals valid, the interval case moves rx3' before tx2'
   constraint c_shift {
-    kind != COMMAND_BAD_INTERVAL -> rx3_shift inside {[-2000 : 2000]};
-    kind == COMMAND_BAD_INTERVAL -> rx3_shift inside {[-200000 : -1]};
+    kind != COMMAND_BAD_INTERVAL -> rx3_code inside {[0 : 4000]};
+    kind == COMMAND_BAD_INTERVAL -> rx3_code inside {[1 : 200000]};
   }
 
   constraint c_tp {
     move_tp dist {0 := 2, 1 := 1};
-    tp_ahead_cycles inside {[-20000 : 200000]};
+    tp_code inside {[0 : 220000]};
   }
+
+  function void post_randomize();
+    rx3_shift = (kind == COMMAND_BAD_INTERVAL) ? -rx3_code : rx3_code - 2000;
+    tp_ahead_cycles = tp_code - 20000;
+  endfunction
 endclass
 
 // Commands issued back to back; the items are made once the length is known
@@ -202,6 +213,7 @@ class sfu_command_burst;
   int exchanges;
   int fifo_depth;
 
+  rand bit single;
   rand int length;
   sfu_command_item commands[];
 
@@ -211,9 +223,13 @@ class sfu_command_burst;
     this.fifo_depth = fifo_depth;
   endfunction
 
+  // Weights sit on their own bit, because the second simulator's solver does not retry a
+  // dist bucket that another constraint rules out.
   constraint c_length {
-    length dist {1 := 2, [2 : 8] :/ 2};
+    single dist {1 := 1, 0 := 1};
+    length inside {[1 : 8]};
     length <= fifo_depth;
+    single -> length == 1;
   }
 
   function void post_randomize();
@@ -234,10 +250,9 @@ typedef enum {
 
 // Host TX request
 class sfu_tx_item;
-  int fft_n;
-
   rand sfu_tx_kind_e kind;
-  rand int lead_cycles;
+  rand int lead_code;
+  rand int late_cycles;
   rand bit lane;
   rand bit [5:0] fine;
   rand int symbols;
@@ -247,19 +262,20 @@ class sfu_tx_item;
   rand int abort_delay;
   rand bit far_ahead;
   rand bit code_write;
-
-  function new(int fft_n);
-    this.fft_n = fft_n;
-  endfunction
+  int lead_cycles;
 
   constraint c_kind {kind dist {TX_ON_TIME := 4, TX_LATE := 2, TX_WHILE_BUSY := 2, TX_ABORTED := 2};}
 
   // late requests lie in the past, or more than 2^39 units ahead
   constraint c_lead {
-    kind != TX_LATE -> lead_cycles inside {[40 : 3000]};
-    kind == TX_LATE -> lead_cycles inside {[-50000 : -1]};
+    lead_code inside {[40 : 3000]};
+    late_cycles inside {[1 : 50000]};
     far_ahead dist {0 := 4, 1 := 1};
   }
+
+  function void post_randomize();
+    lead_cycles = (kind == TX_LATE) ? -late_cycles : lead_code;
+  endfunction
 
   constraint c_frame {
     symbols inside {[1 : 48]};
