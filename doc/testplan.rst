@@ -226,8 +226,10 @@ Tests
        sidelobe of the stronger path, and the edge it reports is checked
        instead against the threshold rule applied to the streamed CIR
        (``RX_PEAK`` against its strongest sample). Each RANGE result must
-       be in the FIFO within 200 cycles of its ``RNG_HI`` write.
-       ``+PROFILE=n`` holds every exchange to one path profile.
+       be in the FIFO within 200 cycles of its ``RNG_HI`` write. After
+       each piece of traffic ``IRQ_STATUS`` bits 4:0 must match the
+       results it pushed, and are then cleared. ``+PROFILE=n`` holds every
+       exchange to one path profile.
    * - ``cir_model``
      - At 0 ppm with DC removal off, a single-path frame and a two-path
        frame are read back on the stream under random ``tready``. The
@@ -242,9 +244,11 @@ Random traffic
 --------------
 
 The random test draws each piece of traffic from a class with ``rand``
-fields and named constraints. Arrays are sized and filled in
-``post_randomize``, never by a constraint. The weights below give the
-share of each case.
+fields and named constraints, with exchanges, commands, TX requests,
+register accesses and resets weighted 4, 3, 2, 2 and 1. Arrays are sized
+and filled in ``post_randomize``, never by a constraint. Signed values are
+drawn as offsets and no constraint ties two weighted fields, because the
+solver of the coverage simulator handles neither.
 
 .. list-table::
    :header-rows: 1
@@ -282,6 +286,13 @@ share of each case.
        receiver enabled, ``CONFIG_INFO``, and a time load, mostly to a
        point shortly before the wrap of 2^40 so the next exchanges straddle
        it.
+   * - ``sfu_settings_item``
+     - Drawn once per run and written again after every ``rst_n``: front-end
+       gain 0x30 to 0x60, M of 2 to 4, K of 6 to 10, guard N/16 to N/4,
+       noise factor 0x30 to 0x80, peak fraction 0x20 to 0x50, search-back
+       window N/16 to N/4 and a turnaround of 16 to 200 cycles. M + K + 2
+       stays within the 20 spare symbols of a reply, and the peak fraction
+       above the code's sidelobes.
    * - ``sfu_reset_item``
      - Receive-path reset when idle, in the accumulation or in the engine,
        TX abort, FIFO flush of an empty FIFO or of waiting results, tracker

@@ -11,6 +11,7 @@ class sfu_test_random extends sfu_test_reset_base;
   longint alpha;
   longint beta;
   bit settings_drawn;
+  sfu_settings_item settings;
   int frames_checked;
   sfu_exchange records[$];
   int record_epochs[$];
@@ -52,10 +53,21 @@ class sfu_test_random extends sfu_test_reset_base;
         ITEM_RESET: reset_item();
       endcase
       if (env.axis.packets.size() > 4) env.axis.packets.delete();
+      check_irqs(slot.kind.name());
     end
 
     foreach (tally[name]) $display("RANDOM %s %0d", name, tally[name]);
     $display("RANDOM CIR headers checked %0d", env.scoreboard.cir_headers_checked);
+  endtask
+
+  // Every result of an item has been popped, so the pushes it made are all visible. A dropped
+  // result may or may not have set its type and error bits, so an overflow leaves them open.
+  task check_irqs(string what);
+    bit [31:0] mask;
+    mask = env.tlm.irq_events[IRQ_OVERFLOW_BIT] ? 32'h10 : 32'h1F;
+    check_reg(REG_IRQ_STATUS, 32'(env.tlm.irq_events), mask, {"IRQ_STATUS after ", what});
+    env.write_reg(REG_IRQ_STATUS, 32'h7F);
+    env.tlm.irq_events = 0;
   endtask
 
   function void count(string name);
@@ -73,8 +85,21 @@ class sfu_test_random extends sfu_test_reset_base;
       beta = $urandom_range(16'h0200, 16'h2000);
       amplitude = $urandom_range(40, 80);
       env.axis.ready_percent = $urandom_range(50, 100);
+      settings = new(env.fft_n);
+      if (!settings.randomize()) error("settings failed to randomize");
+      $display("settings: gain 0x%02h, M %0d, K %0d, guard %0d, noise factor 0x%02h, peak fraction 0x%02h, search-back %0d, turnaround %0d",
+               settings.gain, settings.detect_symbols, settings.estimate_symbols, settings.guard,
+               settings.noise_factor, settings.peak_fraction, settings.search_back,
+               settings.turnaround);
     end
     setup_anchor(rx_antenna_delay, tx_antenna_delay);
+    env.write_reg(REG_FE_CFG, (settings.gain << 8) | 10);
+    env.write_reg(REG_ACQ_CFG0, (10082 << 16) | (settings.estimate_symbols << 12) |
+                  (settings.detect_symbols << 8) | 8'h40);
+    env.write_reg(REG_ACQ_CFG2, (settings.guard << 16) | 8'h80);
+    env.write_reg(REG_FPD_CFG, (settings.search_back << 16) | (settings.peak_fraction << 8) |
+                  settings.noise_factor);
+    env.write_reg(REG_TX_CFG, settings.turnaround);
     env.write_reg(REG_TRK_ALPHA, alpha);
     env.tlm.trk_alpha = alpha;
     env.write_reg(REG_TRK_BETA, beta);
@@ -143,7 +168,7 @@ class sfu_test_random extends sfu_test_reset_base;
     if (acc_symbols != env.tlm.acc_symbols) env.configure_rx(acc_symbols, 1);
     // With two paths the detector may take a sidelobe of the stronger one anywhere in its
     // search-back window, which its own check below covers, so the truth bound is the window.
-    rx_tolerance = (item.profile == PATH_LOS) ? 64 : (env.fft_n / 8 + 2) * 64;
+    rx_tolerance = (item.profile == PATH_LOS) ? 64 : (settings.search_back + 2) * 64;
     ex = new();
     ex.ctrl = item.ctrl;
 
@@ -278,8 +303,9 @@ class sfu_test_random extends sfu_test_reset_base;
         if (index >= 3 * env.fft_n / 4) noise_mean += magnitude[index] / (env.fft_n / 4);
       end
     end
-    threshold = 4.0 * noise_mean;
-    if (magnitude[peak_index] / 8.0 > threshold) threshold = magnitude[peak_index] / 8.0;
+    threshold = settings.noise_factor * noise_mean / 16.0;
+    if (settings.peak_fraction * magnitude[peak_index] / 256.0 > threshold)
+      threshold = settings.peak_fraction * magnitude[peak_index] / 256.0;
     if (peak_reg[16+:12] != peak_index && magnitude[peak_reg[16+:12]] < 0.98 * magnitude[peak_index])
       error($sformatf(
             "RX tag %0d: RX_PEAK index %0d, strongest streamed sample %0d",
@@ -289,7 +315,7 @@ class sfu_test_random extends sfu_test_reset_base;
             ));
 
     // edge range by the rule, in samples after the window start
-    window = env.fft_n / 8;
+    window = settings.search_back;
     earliest = -1;
     latest = -1;
     for (int k = 0; k <= window; k++) begin

@@ -46,6 +46,9 @@ class sfu_tlm;
   bit fifo_overflow;
   int fifo_dropped;
 
+  // IRQ_STATUS bits 4:0 that the results since the last clear must have set
+  bit [4:0] irq_events;
+
   function new(int fft_n, int ctrl_count, int fifo_depth, sfu_scoreboard scoreboard);
     this.fft_n = fft_n;
     this.ctrl_count = ctrl_count;
@@ -74,6 +77,7 @@ class sfu_tlm;
     fifo_level = 0;
     fifo_overflow = 0;
     fifo_dropped = 0;
+    irq_events = 0;
   endfunction
 
   // exact integer helpers
@@ -102,9 +106,16 @@ class sfu_tlm;
     if (fifo_level < fifo_depth) begin
       fifo_level++;
       scoreboard.add(item);
+      case (item.result.kind)
+        RES_TYPE_RX: irq_events[IRQ_RX_BIT] = 1;
+        RES_TYPE_TX: irq_events[IRQ_TX_BIT] = 1;
+        default: irq_events[IRQ_TRK_BIT] = 1;
+      endcase
+      if (item.result.status != ST_OK) irq_events[IRQ_ERROR_BIT] = 1;
     end else begin
       fifo_overflow = 1;
       fifo_dropped++;
+      irq_events[IRQ_OVERFLOW_BIT] = 1;
     end
   endfunction
 

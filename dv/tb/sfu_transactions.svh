@@ -388,6 +388,41 @@ class sfu_reset_item;
   }
 endclass
 
+// Receiver, detector and front-end settings the host chooses
+class sfu_settings_item;
+  int fft_n;
+
+  rand int gain;
+  rand int detect_symbols;
+  rand int estimate_symbols;
+  rand int guard;
+  rand int noise_factor;
+  rand int peak_fraction;
+  rand int search_back;
+  rand int turnaround;
+
+  function new(int fft_n);
+    this.fft_n = fft_n;
+  endfunction
+
+  // Detection and the carrier estimate stay within the 20 spare preamble symbols that the
+  // exchanges leave, and the peak fraction stays above the code's sidelobes.
+  constraint c_receiver {
+    gain inside {[8'h30 : 8'h60]};
+    detect_symbols inside {[2 : 4]};
+    estimate_symbols inside {[6 : 10]};
+    guard inside {[fft_n / 16 : fft_n / 4]};
+  }
+
+  constraint c_detector {
+    noise_factor inside {[8'h30 : 8'h80]};
+    peak_fraction inside {[8'h20 : 8'h50]};
+    search_back inside {[fft_n / 16 : fft_n / 4]};
+  }
+
+  constraint c_transmit {turnaround inside {[16 : 200]};}
+endclass
+
 typedef enum {
   ITEM_EXCHANGE,
   ITEM_COMMAND,
