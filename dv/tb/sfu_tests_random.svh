@@ -495,7 +495,7 @@ class sfu_test_random extends sfu_test_reset_base;
       // a new Tp while the command is in flight
       if (cmd.move_tp) begin
         count("Tp moved in flight");
-        env.set_pres_time(wrap40(ex.rx2 + longint'(cmd.tp_ahead_cycles) * 128));
+        env.set_pres_time(wrap40(ex.rx2 + cmd.tp_ahead_units));
       end
       if (aging_pending) begin
         count("command on an older epoch");
@@ -710,6 +710,18 @@ class sfu_test_random extends sfu_test_reset_base;
         epoch++;
         aging_pending = 1;
         settle_aging();
+      end
+      ACCESS_CODE_RELOAD: begin
+        env.wait_status_clear(1 << STATUS_CODE_GUARD_BIT, 20000, "code guard");
+        env.load_code();
+      end
+      ACCESS_TRACKER_GAINS: begin
+        alpha = item.data[15:0];
+        beta  = item.data[31:16];
+        env.write_reg(REG_TRK_ALPHA, alpha);
+        env.tlm.trk_alpha = alpha;
+        env.write_reg(REG_TRK_BETA, beta);
+        env.tlm.trk_beta = beta;
       end
       ACCESS_CONFIG_READ: begin
         check_reg(REG_CONFIG_INFO, {

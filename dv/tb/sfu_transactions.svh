@@ -161,11 +161,14 @@ class sfu_command_item;
   rand int rx3_code;
   rand bit move_tp;
   rand int tp_code;
+  rand bit far_tp;
+  rand bit [38:0] far_offset;
+  rand bit far_back;
   rand int stale_step;
 
-  // filled in post_randomize
+  // filled in post_randomize; a far Tp lies up to 2^39 units either side
   int rx3_shift;
-  int tp_ahead_cycles;
+  longint tp_ahead_units;
 
   function new(int ctrl_count, int exchanges);
     this.ctrl_count = ctrl_count;
@@ -199,11 +202,13 @@ class sfu_command_item;
   constraint c_tp {
     move_tp dist {0 := 2, 1 := 1};
     tp_code inside {[0 : 220000]};
+    far_tp dist {0 := 5, 1 := 1};
   }
 
   function void post_randomize();
     rx3_shift = (kind == COMMAND_BAD_INTERVAL) ? -rx3_code : rx3_code - 2000;
-    tp_ahead_cycles = tp_code - 20000;
+    tp_ahead_units = longint'(tp_code - 20000) * 128;
+    if (far_tp) tp_ahead_units = far_back ? -longint'(far_offset) : longint'(far_offset);
   endfunction
 endclass
 
@@ -290,7 +295,9 @@ typedef enum {
   ACCESS_UNMAPPED,
   ACCESS_CODE_REFUSED,
   ACCESS_CONFIG_READ,
-  ACCESS_TIME_LOAD
+  ACCESS_TIME_LOAD,
+  ACCESS_CODE_RELOAD,
+  ACCESS_TRACKER_GAINS
 } sfu_reg_kind_e;
 
 // Register access from the host
@@ -315,7 +322,9 @@ class sfu_reg_item;
       ACCESS_UNMAPPED := 1,
       ACCESS_CODE_REFUSED := 2,
       ACCESS_CONFIG_READ := 1,
-      ACCESS_TIME_LOAD := 1
+      ACCESS_TIME_LOAD := 1,
+      ACCESS_CODE_RELOAD := 1,
+      ACCESS_TRACKER_GAINS := 1
     };
   }
 
