@@ -265,7 +265,11 @@ solver of the coverage simulator handles neither.
        preamble 20 to 40 symbols longer or ending the accumulation on the
        marker (one in five), poll and final of 8 to 32 symbols, remote reply
        delay, launch leads and tags. One reply in four runs a command burst
-       while it is in the air. A reply can be missing, shorter than the
+       while it is in the air. One exchange in eight has a loud reply
+       (110 LSB, 0 ppm, a still single path at 25 dB or more) long enough
+       to clip the accumulator where the width allows it, with the
+       coherent peak bounded from the model's noiseless samples as in
+       ``acc_saturation``. A reply can be missing, shorter than the
        minimum count, cut by ``RX_ENABLE`` or by a TX that suspends the
        receiver (one in four in all).
    * - ``sfu_command_burst``, ``sfu_command_item``
@@ -301,9 +305,11 @@ solver of the coverage simulator handles neither.
 
 A time load or ``rst_n`` can leave the timestamp buffers with entries that
 lie outside the tracker's age window. A command on such an exchange writes
-a state the tracker drops within CTRL_COUNT + 4 cycles, and the test waits
-out that time before it issues anything else, because the model cannot
-tell which side of the drop a command in that window lands on.
+a state the tracker drops within CTRL_COUNT + 4 cycles. The model drops it
+at once, and the test waits out that time before it issues anything else,
+because a command in that window could land on either side of the drop.
+The model also ages every state at a time load, since a load can make an
+age negative for a while only.
 
 Interface checks
 ----------------

@@ -2,6 +2,7 @@
 
 class sfu_test_random extends sfu_test_reset_base;
   localparam bit [2:0] StateAccumulating = 3'd3;
+  localparam real LoudAmplitude = 110.0;
 
   int items;
   int forced_profile;
@@ -17,8 +18,8 @@ class sfu_test_random extends sfu_test_reset_base;
   int record_epochs[$];
 
   // A time load or rst_n starts a new epoch. A command on an older exchange can write a state
-  // whose age is already out of range, which the tracker drops within CTRL_COUNT + 4 cycles,
-  // so nothing else is issued until that time has passed.
+  // whose age is already out of range, which the tracker drops within CTRL_COUNT + 4 cycles.
+  // The model drops it at once, and nothing else is issued until that time has passed.
   int epoch;
   bit aging_pending;
   int tally[string];
@@ -114,8 +115,12 @@ class sfu_test_random extends sfu_test_reset_base;
     item = new(env.ctrl_count, env.fft_n);
     if (forced_profile < 0) begin
       if (!item.randomize()) error("exchange failed to randomize");
-    end else if (!item.randomize() with {profile == sfu_path_profile_e'(forced_profile);}) begin
-      error("exchange failed to randomize");
+    end else begin
+      // a loud reply is a single path, so it is drawn again
+      do begin
+        if (!item.randomize() with {profile == sfu_path_profile_e'(forced_profile);})
+          error("exchange failed to randomize");
+      end while (item.loud);
     end
     return item;
   endfunction
@@ -165,6 +170,7 @@ class sfu_test_random extends sfu_test_reset_base;
     poll_symbols = item.poll_symbols;
     reply_symbols = item.reply_symbols;
     acc_symbols = item.acc_symbols;
+    if (item.loud) plan_loud_reply();
     if (acc_symbols != env.tlm.acc_symbols) env.configure_rx(acc_symbols, 1);
     // With two paths the detector may take a sidelobe of the stronger one anywhere in its
     // search-back window, which its own check below covers, so the truth bound is the window.
@@ -183,7 +189,12 @@ class sfu_test_random extends sfu_test_reset_base;
     // reply after the remote's own delay
     ex.tx2r = wrap40(ex.rx1r + longint'(reply_symbols + item.reply_delay_symbols) * env.fft_n * 64);
     ex.reply_tag = env.tlm.rx_tag;
+    if (item.loud) sfu_model_set_adc(0.0, 0.0, LoudAmplitude);
     if (item.fault != REPLY_MISSING) sfu_model_remote_tx(ex.tx2r, reply_symbols);
+    if (item.loud) begin
+      sfu_model_set_adc(0.0, 0.0, amplitude);
+      expect_loud_reply();
+    end
     if (item.fault == REPLY_CLEAN) clean_reply(item, ex);
     else faulty_reply(item);
 
@@ -202,8 +213,34 @@ class sfu_test_random extends sfu_test_reset_base;
       void'(records.pop_front());
       void'(record_epochs.pop_front());
     end
+    env.tlm.coherent_peak = 0.0;
     if (item.range_now && ex.rx_ok) range_item(ex);
   endtask
+
+  // A loud reply is long enough to clip wherever the width allows it, within the longest
+  // preamble of 1,024 symbols. Its peak component is at least 0.46 of the amplitude
+  // (sub-sample and carrier phase at their worst).
+  function void plan_loud_reply();
+    real top;
+    real per_symbol;
+    int count;
+    top = real'(longint'(1) << (env.acc_width - 1));
+    per_symbol = 0.8 * 0.46 * LoudAmplitude * settings.gain / 16.0;
+    count = int'($ceil(1.6 * top / per_symbol));
+    if (count > 995) count = 995;
+    acc_symbols = count;
+    reply_symbols = count + 25;
+  endfunction
+
+  // the model's own bound on the coherent peak of the reply just scheduled
+  function void expect_loud_reply();
+    real peak;
+    int flag;
+    peak = model_peak_code(reply_symbols, env.fft_n);
+    env.tlm.coherent_peak = 0.8 * settings.gain / 16.0 * (peak - 0.5);
+    flag = env.tlm.acc_sat_reckon(acc_symbols, acc_symbols);
+    count($sformatf("loud reply with saturation %0d", flag));
+  endfunction
 
   // A burst may run while the reply is in the air. Its results all come before the RX result,
   // because the reply's preamble starts several symbols after the burst.
@@ -491,6 +528,9 @@ class sfu_test_random extends sfu_test_reset_base;
         default: ;
       endcase
       if (cmd.kind != COMMAND_PREDICT) range_command(ex, cmd.ctrl, shift);
+
+      // the state just written may already be out of the age window
+      if (aging_pending) env.tlm.age(env.sys_now());
 
       // a new Tp while the command is in flight
       if (cmd.move_tp) begin
@@ -806,6 +846,7 @@ class sfu_test_random extends sfu_test_reset_base;
       mask[ex.ctrl] = 1'b1;
       env.tlm.tracker_clear(mask);
       range_command(ex, ex.ctrl, $urandom_range(0, 500));
+      if (aging_pending) env.tlm.age(env.sys_now());
       env.write_reg(REG_SOFT_RESET, 32'(mask) << SRST_TRK_CLEAR_LSB);
       collect(1, 400, results);
       settle_aging();

@@ -1,5 +1,25 @@
 // Accumulator saturation flag in the RX result and the CIR header
 
+// Largest ADC code in either component over the middle preamble symbol of the last scheduled
+// frame, from the model's noiseless signal
+function automatic real model_peak_code(int preamble_symbols, int fft_n);
+  longint first;
+  real re;
+  real im;
+  real peak;
+  first = longint'($ceil(
+      (sfu_model_frame_start_phys() + real'(preamble_symbols / 2) * fft_n * 64) / 64.0));
+  peak = 0.0;
+  for (int k = 0; k < fft_n; k++) begin
+    sfu_model_signal(real'((first + k) * 64), re, im);
+    if (re > peak) peak = re;
+    if (-re > peak) peak = -re;
+    if (im > peak) peak = im;
+    if (-im > peak) peak = -im;
+  end
+  return peak;
+endfunction
+
 class sfu_test_acc_saturation extends sfu_test_rx_base;
   localparam real FrontEndGain = 4.0;
   localparam int LongestAccumulation = 1000;
@@ -59,25 +79,6 @@ class sfu_test_acc_saturation extends sfu_test_rx_base;
              clipped_frames, clean_frames, env.scoreboard.cir_headers_checked);
   endtask
 
-  // Largest ADC code of one preamble symbol in either component, from the noiseless signal.
-  function real peak_code();
-    longint first;
-    real re;
-    real im;
-    real peak;
-    first = longint'($ceil((sfu_model_frame_start_phys() + real'(reply_symbols / 2) * env.fft_n * 64
-                          ) / 64.0));
-    peak = 0.0;
-    for (int k = 0; k < env.fft_n; k++) begin
-      sfu_model_signal(real'((first + k) * 64), re, im);
-      if (re > peak) peak = re;
-      if (-re > peak) peak = -re;
-      if (im > peak) peak = im;
-      if (-im > peak) peak = -im;
-    end
-    return peak;
-  endfunction
-
   task frame(string what, int count, real amplitude);
     sfu_result rx;
     sfu_cir_packet packet;
@@ -96,7 +97,7 @@ class sfu_test_acc_saturation extends sfu_test_rx_base;
     // Bounds from the model's own samples: any component is at most the complex magnitude
     // of its ADC pair, and the peak component adds coherently at 0 ppm.
     sigma = $sqrt(sfu_model_noise_power() / 2.0);
-    peak = peak_code();
+    peak = model_peak_code(reply_symbols, env.fft_n);
     magnitude = $sqrt(2.0) * (amplitude + 6.0 * sigma + 0.5);
     env.tlm.sample_bound = int'($ceil(FrontEndGain * magnitude)) + 3;
     env.tlm.coherent_peak = 0.8 * FrontEndGain * (peak - 0.5);

@@ -40,6 +40,7 @@ class sfu_exchange_item;
   rand sfu_reply_fault_e fault;
   rand bit commands_in_reply;
   rand int fault_delay;
+  rand bit loud;
 
   // filled in post_randomize
   real ppm;
@@ -110,6 +111,7 @@ class sfu_exchange_item;
     };
     commands_in_reply dist {0 := 3, 1 := 1};
     fault_delay inside {[0 : 4000]};
+    loud dist {0 := 7, 1 := 1};
   }
 
   function void post_randomize();
@@ -119,11 +121,20 @@ class sfu_exchange_item;
     los_phase = $urandom_range(0, 628) / 100.0;
     echo_phase = $urandom_range(0, 628) / 100.0;
     remote_offset = {$urandom(), $urandom()} & ((64'd1 << 40) - 1);
+
+    // A loud reply is a still, clean single path at 0 ppm, so its symbols add coherently.
+    if (loud) begin
+      ppm = 0.0;
+      velocity_mps = 0.0;
+      profile = PATH_LOS;
+      fault = REPLY_CLEAN;
+      if (snr_db < 25) snr_db = 25;
+    end
   endfunction
 
   function string sprint();
     return $sformatf(
-        "exchange ctrl %0d %0.2f m %0.2f m/s %0d dB %0.1f ppm %s Kacc %0d reply %0d poll %0d tags %0d/%0d %s",
+        "exchange ctrl %0d %0.2f m %0.2f m/s %0d dB %0.1f ppm %s Kacc %0d reply %0d poll %0d tags %0d/%0d %s%s",
         ctrl,
         distance_m,
         velocity_mps,
@@ -135,7 +146,8 @@ class sfu_exchange_item;
         poll_symbols,
         poll_tag,
         final_tag,
-        fault.name()
+        fault.name(),
+        loud ? " loud" : ""
     );
   endfunction
 endclass
