@@ -164,7 +164,7 @@ class sfu_test_random extends sfu_test_reset_base;
     $display("%s", what);
     count({"exchange ", item.profile.name()});
     count({"reply ", item.fault.name()});
-    if (item.marker_ends) count("exchange ended by the marker");
+    if (item.marker_ends && !item.loud) count("exchange ended by the marker");
     set_channel(item);
     snr_db = item.snr_db;
     poll_symbols = item.poll_symbols;
@@ -172,6 +172,7 @@ class sfu_test_random extends sfu_test_reset_base;
     acc_symbols = item.acc_symbols;
     if (item.loud) plan_loud_reply();
     if (acc_symbols != env.tlm.acc_symbols) env.configure_rx(acc_symbols, 1);
+
     // With two paths the detector may take a sidelobe of the stronger one anywhere in its
     // search-back window, which its own check below covers, so the truth bound is the window.
     rx_tolerance = (item.profile == PATH_LOS) ? 64 : (settings.search_back + 2) * 64;
@@ -223,13 +224,13 @@ class sfu_test_random extends sfu_test_reset_base;
   function void plan_loud_reply();
     real top;
     real per_symbol;
-    int count;
+    int symbols;
     top = real'(longint'(1) << (env.acc_width - 1));
     per_symbol = 0.8 * 0.46 * LoudAmplitude * settings.gain / 16.0;
-    count = int'($ceil(1.6 * top / per_symbol));
-    if (count > 995) count = 995;
-    acc_symbols = count;
-    reply_symbols = count + 25;
+    symbols = int'($ceil(1.6 * top / per_symbol));
+    if (symbols > 995) symbols = 995;
+    acc_symbols = symbols;
+    reply_symbols = symbols + 25;
   endfunction
 
   // the model's own bound on the coherent peak of the reply just scheduled
