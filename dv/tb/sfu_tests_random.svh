@@ -855,7 +855,9 @@ class sfu_test_random extends sfu_test_reset_base;
       env.tlm.tracker_clear(mask);
       env.write_reg(REG_SOFT_RESET, 32'(mask) << SRST_TRK_CLEAR_LSB);
     end
-    predict_now(8'hFF, "prediction after a tracker clear");
+    // every controller the FIFO can take at once
+    predict_now(8'((1 << ((env.fifo_depth < 8) ? env.fifo_depth : 8)) - 1),
+                "prediction after a tracker clear");
   endtask
 
   // rst_n in the accumulation, in a TX frame or in a command burst
