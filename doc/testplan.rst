@@ -277,7 +277,8 @@ solver of the coverage simulator handles neither.
        with a stale poll, reply or final tag, or with the remote's
        reception of the final before its reply, or a prediction with a
        random controller mask. A third of them write a new presentation
-       time while they are in flight. A burst stops short of filling the
+       time while they are in flight, one in six of those up to 2^39 units
+       away so the prediction saturates. A burst stops short of filling the
        FIFO.
    * - ``sfu_tx_item``
      - A request on time, late (in the past or more than 2^39 units ahead),
@@ -287,7 +288,8 @@ solver of the coverage simulator handles neither.
    * - ``sfu_reg_item``
      - Write and read back of RW registers with random strobes, writes to
        read-only and unmapped addresses, code writes refused with the
-       receiver enabled, ``CONFIG_INFO``, and a time load, mostly to a
+       receiver enabled, ``CONFIG_INFO``, a reload of the code with a new
+       rotation and sign, new tracker gains, and a time load, mostly to a
        point shortly before the wrap of 2^40 so the next exchanges straddle
        it.
    * - ``sfu_settings_item``
