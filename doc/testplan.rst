@@ -278,8 +278,7 @@ solver of the coverage simulator handles neither.
        reception of the final before its reply, or a prediction with a
        random controller mask. A third of them write a new presentation
        time while they are in flight, one in six of those up to 2^39 units
-       away so the prediction saturates. A burst stops short of filling the
-       FIFO.
+       away. A burst stops short of filling the FIFO.
    * - ``sfu_tx_item``
      - A request on time, late (in the past or more than 2^39 units ahead),
        a second one while the first is pending or in flight, or an abort
