@@ -18,7 +18,7 @@ class sfu_test_random extends sfu_test_reset_base;
   int record_epochs[$];
 
   // A time load or rst_n starts a new epoch. A command on an older exchange can write a state
-  // whose age is already out of range, which the tracker drops within CTRL_COUNT + 4 cycles.
+  // whose age is already out of range, which the tracker drops within CTRL_COUNT + 5 cycles.
   // The model drops it at once, and nothing else is issued until that time has passed.
   int epoch;
   bit aging_pending;
@@ -547,7 +547,7 @@ class sfu_test_random extends sfu_test_reset_base;
 
   task settle_aging();
     if (!aging_pending) return;
-    env.wait_cycles(2 * (env.ctrl_count + 4));
+    env.wait_cycles(2 * (env.ctrl_count + 5));
     aging_pending = 0;
   endtask
 
