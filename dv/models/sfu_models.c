@@ -496,6 +496,22 @@ void sfu_model_add_path(double extra_delay_ns, double gain_db,
   noise_dirty = 1;
 }
 
+void sfu_model_link_info(double *snr, double *offset_ppm, int *paths,
+                         double *first_below_db) {
+  double strongest = path_gain_db[0];
+  int i;
+
+  for (i = 1; i < path_count; i++) {
+    if (path_gain_db[i] > strongest) {
+      strongest = path_gain_db[i];
+    }
+  }
+  *snr = snr_db;
+  *offset_ppm = ppm;
+  *paths = path_count;
+  *first_below_db = strongest - path_gain_db[0];
+}
+
 void sfu_model_set_adc(double offset_i, double offset_q, double peak) {
   dc_i = offset_i;
   dc_q = offset_q;

@@ -16,6 +16,8 @@ void sfu_model_set_los(double gain_db, double phase_rad);
 void sfu_model_add_path(double extra_delay_ns, double gain_db,
                         double phase_rad);
 void sfu_model_set_adc(double dc_i, double dc_q, double amplitude);
+void sfu_model_link_info(double *snr_db, double *ppm, int *path_count,
+                         double *first_below_db);
 void sfu_model_set_anchor_delays(int rx_units, int tx_units);
 
 /* remote device */

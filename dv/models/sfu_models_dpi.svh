@@ -31,6 +31,12 @@ import "DPI-C" function void sfu_model_set_adc(
   input real dc_q,
   input real amplitude
 );
+import "DPI-C" function void sfu_model_link_info(
+  output real snr_db,
+  output real ppm,
+  output int path_count,
+  output real first_below_db
+);
 import "DPI-C" function void sfu_model_set_anchor_delays(
   input int rx_units,
   input int tx_units
