@@ -54,6 +54,8 @@ class sfu_env;
     axis = new(vaxis, vclk, scoreboard);
     fifo = new(apb, scoreboard, tlm, vclk);
     code_chips = new[fft_n / 4];
+    scoreboard.coverage.configure(fft_n, ctrl_count, fifo_depth, tlm);
+    scoreboard.coverage.attach(vclk, vapb, vdac, vaxis, vprobe);
   endfunction
 
   task start();
@@ -66,6 +68,7 @@ class sfu_env;
       dac.run();
       axis.run();
       watch_tracker();
+      scoreboard.coverage.watch();
     join_none
   endtask
 

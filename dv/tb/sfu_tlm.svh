@@ -59,6 +59,7 @@ class sfu_tlm;
       rx_valid[i] = 0;
     end
     for (int c = 0; c < 8; c++) trk_valid[c] = 0;
+    scoreboard.coverage.note_tracker_reset();
     fifo_level = 0;
     fifo_overflow = 0;
     fifo_dropped = 0;
@@ -93,6 +94,7 @@ class sfu_tlm;
     end else begin
       fifo_overflow = 1;
       fifo_dropped++;
+      scoreboard.coverage.sample_drop(item.result.kind);
     end
   endfunction
 
@@ -127,6 +129,7 @@ class sfu_tlm;
     result.value32 = 0;
     item = new(result, what);
     push(item);
+    if (status == ST_OK) scoreboard.coverage.sample_tx_stamp(launch, result.stamp);
     if (status == ST_OK) begin
       tx_valid[tag[3:0]] = 1;
       tx_tag[tag[3:0]]   = tag;
@@ -227,7 +230,10 @@ class sfu_tlm;
     for (int c = 0; c < ctrl_count; c++) begin
       if (!trk_valid[c]) continue;
       age_units = sdiff40(now_sys, trk_t[c]);
-      if (age_units < 0 || age_units > trk_dt_limit * 128) trk_valid[c] = 0;
+      if (age_units < 0 || age_units > trk_dt_limit * 128) begin
+        trk_valid[c] = 0;
+        scoreboard.coverage.sample_aging(c, age_units < 0);
+      end
     end
   endfunction
 
@@ -242,6 +248,7 @@ class sfu_tlm;
     wide_t gain;
     wide_t dt_floor;
     dt = s40(tk - trk_t[c]);
+    scoreboard.coverage.sample_update(c, trk_valid[c], sdiff40(tk, trk_t[c]), trk_dt_limit * 128);
     if (!trk_valid[c] || dt <= 0 || dt > wide_t'(trk_dt_limit) * 128) begin
       trk_r[c] = z;
       trk_v[c] = 0;
@@ -269,6 +276,10 @@ class sfu_tlm;
     wide_t pr;
     longint tk;
     age(now_sys);
+    scoreboard.coverage.sample_tags(
+        tx_valid[poll_tag[3:0]] && tx_tag[poll_tag[3:0]] == poll_tag,
+        rx_valid[reply_tag[3:0]] && rx_tag_buf[reply_tag[3:0]] == reply_tag,
+        tx_valid[final_tag[3:0]] && tx_tag[final_tag[3:0]] == final_tag);
     result = new();
     result.kind = RES_TYPE_RANGE;
     result.tag = reply_tag;
@@ -287,9 +298,12 @@ class sfu_tlm;
       ranging(tx_time[poll_tag[3:0]], tk, rx_drift2[reply_tag[3:0]], tx_time[final_tag[3:0]], rx1r,
               tx2r, rx3r, status, tof);
       result.status = status;
+      scoreboard.coverage.sample_range(status, tx_time[poll_tag[3:0]], tk, tx_time[final_tag[3:0]],
+                                       rx1r, tx2r, rx3r, rx_drift2[reply_tag[3:0]], tof);
       if (status == ST_OK) begin
         tracker_update(c, tof, tk);
         pr = predict_range(c, pres_time);
+        scoreboard.coverage.sample_prediction(0, sdiff40(pres_time, trk_t[c]));
         result.value24 = tof[23:0];
         result.value32 = pr[31:0];
       end
@@ -313,6 +327,7 @@ class sfu_tlm;
       result.ctrl = c;
       result.stamp = wrap40(pres_time);
       if (trk_valid[c]) begin
+        scoreboard.coverage.sample_prediction(1, sdiff40(pres_time, trk_t[c]));
         pr = predict_range(c, pres_time);
         result.status = ST_OK;
         result.value32 = pr[31:0];
@@ -329,5 +344,6 @@ class sfu_tlm;
 
   function void tracker_clear(bit [7:0] mask);
     for (int c = 0; c < 8; c++) if (mask[c]) trk_valid[c] = 0;
+    scoreboard.coverage.sample_clear(mask);
   endfunction
 endclass
