@@ -37,5 +37,6 @@ package sfu_tb_pkg;
   `include "sfu_tests_reset.svh"
   `include "sfu_tests_targets.svh"
   `include "sfu_tests_cir.svh"
+  `include "sfu_tests_limits.svh"
   `include "sfu_test_select.svh"
 endpackage

@@ -16,6 +16,9 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
   sfu_test_code_guard code_guard;
   sfu_test_fifo_corners fifo_corners;
   sfu_test_cir_model cir_model;
+  sfu_test_tx_long tx_long;
+  sfu_test_ranging_limits ranging_limits;
+  sfu_test_reset_states reset_states;
   sfu_test_rx_latency rx_latency;
   sfu_test_predict_latency predict_latency;
   sfu_test_tx_exact tx_exact;
@@ -111,6 +114,18 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
     "cir_model": begin
       cir_model = new(env);
       return cir_model;
+    end
+    "tx_long": begin
+      tx_long = new(env);
+      return tx_long;
+    end
+    "ranging_limits": begin
+      ranging_limits = new(env);
+      return ranging_limits;
+    end
+    "reset_states": begin
+      reset_states = new(env);
+      return reset_states;
     end
     default: return null;
   endcase
