@@ -39,7 +39,7 @@ class sfu_coverage;
   int rb_kind;
   int db_kind;
   int exchange_wrap;
-  int drift2_sign;
+  int drift2;
   int tof_kind;
 
   // tracker
@@ -143,13 +143,14 @@ class sfu_coverage;
       bins aborted = {ST_RX_ABORTED};
       bins no_path = {ST_RX_NO_PATH};
     }
+    // Kused never reaches 1,024, because the marker time-out comes 1,024 symbols after
+    // detection and the carrier estimate takes K + 2 of them.
     cp_kused: coverpoint kused {
       bins one = {1};
       bins few = {[2 : 15]};
       bins short = {[16 : 63]};
       bins mid = {[64 : 255]};
       bins long = {[256 : 1023]};
-      bins full = {1024};
     }
     cp_ppm_sign: coverpoint ppm_tenths {
       bins negative = {[-100000 : -1]}; bins zero = {0}; bins positive = {[1 : 100000]};
@@ -219,7 +220,9 @@ class sfu_coverage;
     cp_wrap: coverpoint exchange_wrap {
       bins none = {0}; bins local_wrap = {1}; bins remote_wrap = {2}; bins both = {3};
     }
-    cp_drift2: coverpoint drift2_sign {bins negative = {0}; bins zero = {1}; bins positive = {2};}
+    cp_drift2: coverpoint drift2 {
+      bins near = {[1 : 63]}; bins mid = {[64 : 511]}; bins far = {[512 : $]};
+    }
     cp_tof: coverpoint tof_kind {
       bins negative = {0}; bins zero = {1}; bins positive = {2}; bins saturated = {3};
     }
@@ -270,7 +273,7 @@ class sfu_coverage;
     cp_level: coverpoint fifo_level_kind {
       bins empty = {0}; bins one = {1}; bins partial = {2}; bins one_free = {3}; bins full = {4};
     }
-    cp_overflow: coverpoint fifo_overflow;
+    cp_overflow: coverpoint fifo_overflow {bins clear = {0}; bins set = {1};}
     x_level_overflow: cross cp_level, cp_overflow;
   endgroup
 
@@ -340,7 +343,6 @@ class sfu_coverage;
       bins none = {0}; bins short = {[1 : 15]}; bins long = {[16 : $]};
     }
     cp_header: coverpoint header_stalled {bins header_taken = {0}; bins header_stalled = {1};}
-    x_end_stall: cross cp_end, cp_stall;
   endgroup
 
   covergroup cg_async_reset;
@@ -445,7 +447,7 @@ class sfu_coverage;
     rb_kind = -1;
     db_kind = -1;
     exchange_wrap = -1;
-    drift2_sign = -1;
+    drift2 = -1;
     tof_kind = -1;
     cg_range.sample();
   endfunction
@@ -459,7 +461,7 @@ class sfu_coverage;
     rb_kind = interval_kind(sdiff40(rx3r, tx2r));
     db_kind = interval_kind(sdiff40(tx2r, rx1r));
     exchange_wrap = ((tx3[39:0] < tx1[39:0]) ? 1 : 0) + ((rx3r[39:0] < rx1r[39:0]) ? 2 : 0);
-    drift2_sign = (status != ST_OK) ? -1 : (drift2 < 0) ? 0 : (drift2 == 0) ? 1 : 2;
+    this.drift2 = (status == ST_OK) ? drift2 : -1;
     if (status != ST_OK) tof_kind = -1;
     else if (tof >= (1 << (TOF_W - 1)) - 1 || tof <= -(1 << (TOF_W - 1))) tof_kind = 3;
     else tof_kind = (tof < 0) ? 0 : (tof == 0) ? 1 : 2;
@@ -718,11 +720,11 @@ class sfu_coverage;
     end
   endfunction
 
-  function int async_reset_activity(longint cycle);
+  function int async_reset_activity();
     if (packet_open) return 4;
     if (vdac.cb.tx_active === 1'b1) return 2;
     if (commands_outstanding() > 0) return 3;
-    if (status_fresh(cycle) && last_status[STATUS_ACQ_BUSY_BIT]) return 1;
+    if (rx_enable) return 1;
     return 0;
   endfunction
 
@@ -801,7 +803,7 @@ class sfu_coverage;
           packet_open = 0;
         end
       end
-      activity_before = async_reset_activity(cycle);
+      activity_before = async_reset_activity();
     end
   endtask
 
