@@ -19,6 +19,7 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
   sfu_test_tx_long tx_long;
   sfu_test_ranging_limits ranging_limits;
   sfu_test_reset_states reset_states;
+  sfu_test_rx_mix rx_mix;
   sfu_test_rx_latency rx_latency;
   sfu_test_predict_latency predict_latency;
   sfu_test_tx_exact tx_exact;
@@ -126,6 +127,10 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
     "reset_states": begin
       reset_states = new(env);
       return reset_states;
+    end
+    "rx_mix": begin
+      rx_mix = new(env);
+      return rx_mix;
     end
     default: return null;
   endcase

@@ -1,4 +1,4 @@
-// Long launches, ranging intervals at their limits and soft resets in every receive state
+// Long launches, ranging limits, soft resets in every receive state and a mix of frames
 
 class sfu_test_tx_long extends sfu_test_base;
   function new(sfu_env env);
@@ -13,6 +13,24 @@ class sfu_test_tx_long extends sfu_test_base;
     // 64 symbols, a random longer one and P = 0, which means 1,024
     lengths = '{64, $urandom_range(65, 300), 0};
     foreach (lengths[i]) long_launch(lengths[i], 8'(8'h60 + i));
+
+    // A T ten cycles out when the first of the three writes starts is under the minimum lead
+    // of eight cycles by the time TX_REQ is written, and still ahead of it.
+    late_request(launch_time(10, 1, 6'd5), 8'h6A);
+    long_launch(64, 8'h6B);
+  endtask
+
+  task late_request(longint launch, bit [7:0] tag);
+    longint req_cycle;
+    sfu_launch seen;
+    sfu_result results[$];
+    env.tlm.expect_tx(launch, 64, tag, ST_TX_LATE, "request under the minimum lead");
+    env.tx_request(launch, 64, tag, req_cycle);
+    if (sdiff40(launch, env.sys_of_phys(req_cycle * 128)) < 0)
+      error("the late request was not ahead of its own cycle");
+    collect(1, 400, results);
+    env.wait_launch(200, seen);
+    if (seen != null) error("a refused request sent a frame");
   endtask
 
   // transmit() waits for a frame of P + 1 symbols only when P is nonzero
@@ -61,7 +79,8 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
     reply(rx2, reply_tag, "first reply");
     reply(rx2_later, later_tag, "second reply");
     env.set_rx_enable(0);
-    if (rx2 > rx2_later) error("the replies did not both land after the wrap");
+    if (rx2 > rx2_later || rx2 >= (1 << 24))
+      error("the replies did not both land just after the wrap");
 
     // local transmissions stamped where the intervals need them
     stamped_tx(rx2, 8'h80, "poll at the reply");
@@ -71,6 +90,8 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
     stamped_tx(wrap40(rx2 - (limit - 1)), 8'h84, "poll 2^32 - 1 units before the reply");
     stamped_tx(wrap40(rx2 + (limit - 1)), 8'h85, "final 2^32 - 1 units after the reply");
     stamped_tx(wrap40(rx2 - limit), 8'h86, "poll 2^32 units before the reply");
+    stamped_tx(wrap40(rx2 + limit), 8'h87, "final 2^32 units after the reply");
+    stamped_tx(wrap40(rx2 - (1 << 24)), 8'h88, "poll 2^24 units before the reply");
     remote = {$urandom(), $urandom()} & TIME_MASK;
 
     // time just after the replies, so that no state ages
@@ -101,8 +122,19 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
     command(0, 8'h83, reply_tag, 8'h83, remote, wrap40(remote + 10), wrap40(remote + 20),
             "negative Da");
 
-    // the remote clock wraps inside the exchange
-    command(0, 8'h83, reply_tag, 8'h82, TIME_MOD - 300, TIME_MOD - 200, 100, "remote wrap");
+    command(0, 8'h83, reply_tag, 8'h87, remote, wrap40(remote + 10), wrap40(remote + 20),
+            "Da of 2^32");
+    command(0, 8'h83, reply_tag, 8'h82, remote, wrap40(remote + limit), wrap40(remote + limit + 10),
+            "Db of 2^32");
+
+    // equal intervals give a zero numerator
+    command(0, 8'h83, reply_tag, 8'h82, remote, wrap40(remote + 100), wrap40(remote + 200),
+            "four intervals of 100 units");
+
+    // The replies land after the wrap, closer to it than 2^24 units, so a poll 2^24 units
+    // earlier is before it.
+    command(0, 8'h88, reply_tag, 8'h82, TIME_MOD - 300, TIME_MOD - 200, 100,
+            "local and remote wrap");
 
     // tags that were never written
     command(0, 8'h9A, reply_tag, 8'h82, remote, wrap40(remote + 10), wrap40(remote + 20),
@@ -116,6 +148,8 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
     predict(8'h01, wrap40(rx2 - 5000));
     predict(8'h01, rx2);
     predict(8'h01, wrap40(rx2 + 5000000));
+
+    bursts();
 
     // The later reply's stamp is ahead of the system time after a load back, so the state is
     // not aged while dt exceeds the limit.
@@ -132,6 +166,59 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
               "update of ctrl 1 past the dt limit");
       env.write_reg(REG_TRK_DT_LIMIT, 50_000_000);
       env.tlm.trk_dt_limit = 50_000_000;
+    end
+  endtask
+
+  // RNG_HI alone, back to back, over every controller: a burst that fills the FIFO and is
+  // flushed, and one that overflows it and is read out with FIFO_STATUS after each pop
+  task bursts();
+    sfu_result results[$];
+    bit [31:0] status;
+    longint remote;
+    remote = {$urandom(), $urandom()} & TIME_MASK;
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < env.fifo_depth + 2 * round; i++) begin
+        void'(env.tlm.range_command(
+            i % env.ctrl_count,
+            8'h83,
+            reply_tag,
+            8'h82,
+            remote,
+            wrap40(
+                remote + 100
+            ),
+            wrap40(
+                remote + 300
+            ),
+            env.sys_now(),
+            $sformatf(
+                "burst %0d command %0d", round, i)
+        ));
+        if (i == 0) begin
+          env.write_reg(REG_RNG_RX1, remote[31:0]);
+          env.write_reg(REG_RNG_TX2, 32'(remote + 100));
+          env.write_reg(REG_RNG_RX3, 32'(remote + 300));
+        end
+        env.write_reg(REG_RNG_CMD, {8'h82, reply_tag, 8'h83, 5'h0, 3'(i % env.ctrl_count)});
+        env.write_reg(
+            REG_RNG_HI, {
+            8'h0, 8'(wrap40(remote + 300) >> 32), 8'(wrap40(remote + 100) >> 32), 8'(remote >> 32)
+            });
+      end
+      env.wait_cycles(400);
+      check_reg(REG_FIFO_STATUS, {15'h0, round[0], 6'h0, 1'b1, 1'b0, 8'(env.fifo_depth)},
+                32'h0001_03FF, $sformatf("FIFO after burst %0d", round));
+      if (round == 0) begin
+        env.write_reg(REG_SOFT_RESET, 1 << SRST_FIFO_FLUSH_BIT);
+        env.tlm.flush();
+        continue;
+      end
+      for (int i = 0; i < env.fifo_depth; i++) begin
+        collect(1, 100, results);
+        env.read_reg(REG_FIFO_STATUS, status);
+      end
+      env.write_reg(REG_FIFO_STATUS, 1 << 16);
+      env.tlm.fifo_overflow = 0;
     end
   endtask
 
@@ -188,6 +275,9 @@ class sfu_test_reset_states extends sfu_test_reset_base;
   virtual task body();
     setup_anchor(0, 0);
     env.setup_channel(snr_db, 3.0, 0.0, {$urandom(), $urandom()} & TIME_MASK);
+
+    // every frame streams its CIR, with a few stalls
+    env.axis.ready_percent = 97;
     for (int state = 0; state < 7; state++)
       for (int kind = 0; kind < 4; kind++) reset_in_state(state, kind);
     for (int kind = 0; kind < 4; kind++) begin
@@ -232,7 +322,7 @@ class sfu_test_reset_states extends sfu_test_reset_base;
 
     // a frame brought to the state, with its packet held for the readout
     env.axis.hold = (state == 6);
-    env.set_rx_enable(state != 0, state == 6);
+    env.set_rx_enable(state != 0, 1);
     if (state != 0) schedule_frame(reply_symbols, (state == 1) ? 6 : 2);
     if (state == 6)
       receive(0.0, (reply_symbols + 10) * env.fft_n / 2 + 4000, {what, ", frame"}, rx);
@@ -302,5 +392,65 @@ class sfu_test_reset_states extends sfu_test_reset_base;
     env.wait_launch(longint'(sdiff40(launch, env.sys_now()) / 128) + 6 * env.fft_n, seen);
     env.check_launch(seen, launch, 4, what);
     collect(1, 400, results);
+  endtask
+endclass
+
+class sfu_test_rx_mix extends sfu_test_rx_base;
+  function new(sfu_env env);
+    super.new("rx_mix", env);
+  endfunction
+
+  virtual task body();
+    real offsets[3];
+    setup_anchor(60, 0);
+
+    // short accumulations at both offset signs and at zero
+    offsets = '{-12.0, 0.0, 12.0};
+    foreach (offsets[i]) begin
+      frame(1, offsets[i], 20.0, 0, "one accumulated symbol");
+      frame($urandom_range(2, 15), offsets[i], 20.0, 0, "a few accumulated symbols");
+    end
+
+    // offsets of a few ppm and past 20 ppm
+    frame(16, 3.0, 20.0, 0, "3 ppm");
+    frame(16, -30.0, 20.0, 0, "-30 ppm");
+
+    // a long accumulation at zero offset
+    reply_symbols = 280;
+    frame(256, 0.0, 20.0, 0, "256 accumulated symbols");
+    reply_symbols = 40;
+
+    // an echo 6 dB under the first path, and a first path 6 dB under an echo
+    frame(16, 0.0, 10.0, 1, "first path strongest at 10 dB");
+    frame(16, 0.0, 20.0, 1, "first path strongest at 20 dB");
+    frame(16, 0.0, 20.0, 2, "first path weak at 20 dB");
+    frame(16, 0.0, 30.0, 2, "first path weak at 30 dB");
+    frame(16, 0.0, 150.0, 2, "first path weak without noise");
+    env.set_rx_enable(0);
+  endtask
+
+  // Multipath has no bound in the specification, so the accuracy test's 128 units is used.
+  task frame(int symbols, real ppm, real snr, int profile, string what);
+    sfu_result rx;
+    acc_symbols = symbols;
+
+    // We change the channel with the receiver off, so that the search takes its noise floor at
+    // the new SNR. A step from 20 to 10 dB during the search gave a false detection and then
+    // RX_LOST_LOCK.
+    env.set_rx_enable(0);
+    env.configure_rx(acc_symbols, 1);
+    sfu_model_set_link(snr, 3.0, 0.0, ppm, {$urandom(), $urandom()} & TIME_MASK);
+    sfu_model_clear_paths();
+    if (profile == 1) sfu_model_add_path(4.0, -6.0, $urandom_range(0, 628) / 100.0);
+    if (profile == 2) begin
+      sfu_model_set_los(-6.0, $urandom_range(0, 628) / 100.0);
+      sfu_model_add_path(2.0, 0.0, $urandom_range(0, 628) / 100.0);
+    end
+    rx_tolerance = (profile == 0) ? 64 : 128;
+    env.wait_cycles(4 * env.fft_n / 2);
+    env.set_rx_enable(1);
+    schedule_frame(reply_symbols, 4);
+    receive(ppm, (reply_symbols + 10) * env.fft_n / 2 + 4000, $sformatf(
+            "%s, Kacc %0d, %0.1f ppm, %0.0f dB", what, symbols, ppm, snr), rx);
   endtask
 endclass
