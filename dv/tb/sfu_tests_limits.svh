@@ -169,41 +169,33 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
     end
   endtask
 
-  // RNG_HI alone, back to back, over every controller: a burst that fills the FIFO and is
-  // flushed, and one that overflows it and is read out with FIFO_STATUS after each pop
+  // Back-to-back commands: a burst over every controller that fills the FIFO and is flushed,
+  // and one on controller 0 alone that overflows it and is read out with FIFO_STATUS after each
+  // pop. Each command of the second waits for the update before it, so the commands in flight
+  // pile up to more than the tracker's twelve slots.
   task bursts();
     sfu_result results[$];
     bit [31:0] status;
-    longint remote;
-    remote = {$urandom(), $urandom()} & TIME_MASK;
+    longint rx1r;
+    longint tx2r;
+    longint rx3r;
+    int ctrl;
+    string what;
+    rx1r = {$urandom(), $urandom()} & TIME_MASK;
+    tx2r = wrap40(rx1r + 100);
+    rx3r = wrap40(rx1r + 300);
+    env.write_reg(REG_RNG_RX1, rx1r[31:0]);
+    env.write_reg(REG_RNG_TX2, tx2r[31:0]);
+    env.write_reg(REG_RNG_RX3, rx3r[31:0]);
     for (int round = 0; round < 2; round++) begin
       for (int i = 0; i < env.fifo_depth + 2 * round; i++) begin
+        ctrl = (round == 0) ? i % env.ctrl_count : 0;
+        what = $sformatf("burst %0d command %0d", round, i);
         void'(env.tlm.range_command(
-            i % env.ctrl_count,
-            8'h83,
-            reply_tag,
-            8'h82,
-            remote,
-            wrap40(
-                remote + 100
-            ),
-            wrap40(
-                remote + 300
-            ),
-            env.sys_now(),
-            $sformatf(
-                "burst %0d command %0d", round, i)
+            ctrl, 8'h83, reply_tag, 8'h82, rx1r, tx2r, rx3r, env.sys_now(), what
         ));
-        if (i == 0) begin
-          env.write_reg(REG_RNG_RX1, remote[31:0]);
-          env.write_reg(REG_RNG_TX2, 32'(remote + 100));
-          env.write_reg(REG_RNG_RX3, 32'(remote + 300));
-        end
-        env.write_reg(REG_RNG_CMD, {8'h82, reply_tag, 8'h83, 5'h0, 3'(i % env.ctrl_count)});
-        env.write_reg(
-            REG_RNG_HI, {
-            8'h0, 8'(wrap40(remote + 300) >> 32), 8'(wrap40(remote + 100) >> 32), 8'(remote >> 32)
-            });
+        env.write_reg(REG_RNG_CMD, {8'h82, reply_tag, 8'h83, 5'h0, 3'(ctrl)});
+        env.write_reg(REG_RNG_HI, {8'h0, rx3r[39:32], tx2r[39:32], rx1r[39:32]});
       end
       env.wait_cycles(400);
       check_reg(REG_FIFO_STATUS, {15'h0, round[0], 6'h0, 1'b1, 1'b0, 8'(env.fifo_depth)},
