@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Measures line and branch coverage of the RTL over the test list with Verilator."""
+"""Measures line and branch coverage of the RTL and the covergroup bins over the test list
+with Verilator."""
 
 import argparse
 import hashlib
@@ -35,6 +36,9 @@ TOP_SETS = [
     ("-GCTRL_COUNT=2", "-GFFT_N=256"),
 ]
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
+POINT = re.compile(r"^C '(\x01[^']*)' (\d+)$")
+COVER_MODEL = "dv/tb/sfu_coverage.svh"
+CHECKERS = "rtl/sfu_checkers.f"
 
 
 def split_words(words):
@@ -168,23 +172,36 @@ def in_scope(name):
     return name.startswith("rtl/") and name.endswith((".v", ".vh"))
 
 
-def filter_points(inputs, output, rules):
-    """Keeps the RTL points outside the exclusions, summed over the inputs."""
+def bin_label(fields):
+    """Covergroup bins by group, point and bin, cover properties by source line."""
+    if fields["t"] == "covergroup":
+        # Verilator names the group of a class after an anonymous class of its own.
+        return re.sub(r"^.*__vlAnonCG_", "", fields["h"])
+    return f"{fields.get('f', '')}:{fields.get('l')} {fields.get('o', '')}".strip()
+
+
+def filter_points(inputs, output, rules, problems):
+    """Keeps the RTL points outside the exclusions, summed over the inputs. A line that does
+    not parse goes to problems, since a figure built without it would be wrong."""
     counts = {}
     kept = {}
     covers = {}
     for path in inputs:
         with open(path, errors="replace") as handle:
-            for line in handle:
-                if not line.startswith("C '"):
+            for number, line in enumerate(handle, 1):
+                line = line.rstrip("\n")
+                if not line.strip() or line.startswith("#"):
                     continue
-                keys, _, count = line.rstrip("\n").rpartition("' ")
-                fields = dict(FIELD.findall(keys[3:]))
+                match = POINT.match(line)
+                fields = dict(FIELD.findall(match.group(1))) if match else {}
+                if not match or "t" not in fields or (
+                        fields["t"] == "covergroup" and "h" not in fields):
+                    problems.append(f"{path}:{number}: unparsed coverage line")
+                    continue
+                keys, count = match.group(1), match.group(2)
                 name = fields.get("f", "")
-                if fields.get("t") in ("covergroup", "user"):
-                    # covergroup bins by name, cover properties by source line
-                    label = (fields["h"] if fields["t"] == "covergroup"
-                             else f"{name}:{fields.get('l')} {fields.get('o', '')}")
+                if fields["t"] in ("covergroup", "user"):
+                    label = bin_label(fields)
                     covers[label] = covers.get(label, 0) + int(count)
                     continue
                 if not in_scope(name) or fields.get("t") not in ("line", "branch"):
@@ -202,6 +219,9 @@ def filter_points(inputs, output, rules):
                 fields.pop("h", None)
                 fields["page"] = fields.get("page", "").split("__")[0]
                 keys = "".join(f"\x01{k}\x02{v}" for k, v in fields.items())
+                if not keys:
+                    problems.append(f"{path}:{number}: coverage point without fields")
+                    continue
                 kept[keys] = True
                 counts[keys] = counts.get(keys, 0) + int(count)
     with open(output, "w") as handle:
@@ -211,24 +231,121 @@ def filter_points(inputs, output, rules):
     return covers
 
 
-def read_info(path):
+def read_info(path, problems):
     """Per file: line number to hit count, and branch hit counts."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     name = None
+    if not os.path.exists(path):
+        problems.append(f"{path}: no LCOV data")
+        return lines, branches
     with open(path) as handle:
-        for text in handle:
+        for number, text in enumerate(handle, 1):
             text = text.strip()
-            if text.startswith("SF:"):
-                name = text[3:]
-            elif text.startswith("DA:"):
-                number, count = text[3:].split(",")[:2]
-                lines[name][int(number)] = lines[name].get(int(number), 0) + int(count)
-            elif text.startswith("BRDA:"):
-                number, block, arm, count = text[5:].split(",")
-                slot = (int(number), block, arm, len(branches[name]))
-                branches[name][slot] = 0 if count == "-" else int(count)
+            try:
+                if text.startswith("SF:"):
+                    name = text[3:]
+                elif text.startswith("DA:"):
+                    line, count = text[3:].split(",")[:2]
+                    lines[name][int(line)] = lines[name].get(int(line), 0) + int(count)
+                elif text.startswith("BRDA:"):
+                    line, block, arm, count = text[5:].split(",")
+                    slot = (int(line), block, arm, len(branches[name]))
+                    branches[name][slot] = 0 if count == "-" else int(count)
+            except ValueError:
+                problems.append(f"{path}:{number}: unparsed LCOV line")
     return lines, branches
+
+
+def expected_groups():
+    """Covergroups that the top-level model declares."""
+    with open(COVER_MODEL) as handle:
+        return re.findall(r"^\s*covergroup\s+(\w+)\s*;", handle.read(), re.M)
+
+
+def listed_sources(path):
+    """Source files of a file list, following nested -f lists."""
+    sources = []
+    with open(path) as handle:
+        words = handle.read().split()
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            sources += listed_sources(words[index + 1])
+        elif word.endswith((".sv", ".v")):
+            sources.append(word)
+    return sources
+
+
+def expected_properties():
+    """Cover properties of the bound checkers, counted in their source."""
+    count = 0
+    for name in listed_sources(CHECKERS):
+        with open(name) as source:
+            count += len(re.findall(r"\bcover\s+property\b", source.read()))
+    return count
+
+
+def read_reasons(path):
+    """Reasons for bins that no run hits: a bin label, then its reason."""
+    reasons = {}
+    if not os.path.exists(path):
+        return reasons
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            label, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"{path}:{number}: an unhit bin needs a reason")
+            reasons[label] = reason.strip()
+    return reasons
+
+
+def report_bins(covers, reasons, report, problems, whole_list, top_runs):
+    """Writes every bin with its count and prints a summary per covergroup and the misses."""
+    groups = defaultdict(lambda: [0, 0])
+    bins = sorted(label for label in covers if ":" not in label)
+    properties = sorted(label for label in covers if ":" in label)
+    for label in bins:
+        group = label.split(".")[0]
+        groups[group][1] += 1
+        groups[group][0] += 1 if covers[label] else 0
+    with open(report, "w") as handle:
+        for label in bins + properties:
+            state = "hit " if covers[label] else "MISS"
+            handle.write(f"{state} {covers[label]:10d}  {label}\n")
+
+    if top_runs:
+        for group in expected_groups():
+            if group not in groups:
+                problems.append(f"covergroup {group}: no bins in the coverage data")
+    if whole_list:
+        wanted = expected_properties()
+        if len(properties) < wanted:
+            problems.append(f"cover properties: {len(properties)} in the data, "
+                            f"{wanted} in the checkers")
+
+    print(f"\n{'covergroup':24s} {'bins hit':>12s}")
+    for group in sorted(groups):
+        hit, total = groups[group]
+        print(f"{group:24s} {hit:5d} / {total:<5d}")
+    hit = sum(1 for p in properties if covers[p])
+    print(f"{'cover properties':24s} {hit:5d} / {len(properties):<5d}")
+
+    missed = [label for label in bins + properties if not covers[label]]
+    if missed:
+        print(f"\nbins never hit ({len(missed)}):")
+    for label in missed:
+        print(f"  {label}: {reasons.get(label, 'no reason recorded')}")
+    unexplained = [label for label in missed if label not in reasons]
+    if whole_list:
+        for label in sorted(reasons):
+            if label in covers and covers[label]:
+                print(f"note: {label} is listed as never hit but was hit")
+            elif label not in covers:
+                print(f"note: {label} is listed as never hit but is not in the data")
+    return sum(1 for label in bins if covers[label]), len(bins), unexplained
 
 
 def percent(hit, total):
@@ -345,6 +462,7 @@ def main():
     parser.add_argument("--group", action="append")
     parser.add_argument("--only", action="append")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
+    parser.add_argument("--reasons", default="dv/coverage/unhit_bins.txt")
     parser.add_argument("--all", action="store_true",
                         help="build every top-level parameter set, not only those of TOP_SETS")
     parser.add_argument("--report-only", action="store_true",
@@ -355,6 +473,7 @@ def main():
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
     rules = read_exclusions(args.exclusions)
+    reasons = read_reasons(args.reasons)
     runs = parse_list(args.list)
     groups = args.group or ["unit", "top"]
     runs = [r for r in runs if r["group"] in groups]
@@ -398,7 +517,8 @@ def main():
         print("coverage: FAIL, no run produced coverage data")
         return 1
     shutil.rmtree(annotated, ignore_errors=True)
-    covers = filter_points(data_files, merged, rules)
+    problems = []
+    covers = filter_points(data_files, merged, rules, problems)
     for rule in rules:
         if not rule["used"]:
             print(f"warning: {rule['where']}: exclusion matches no coverage point")
@@ -406,24 +526,23 @@ def main():
                     ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged]):
         if subprocess.run(command, stdout=subprocess.DEVNULL).returncode:
             failed.append(" ".join(command))
-    lines, branches = read_info(info)
+    lines, branches = read_info(info, problems)
     table, total = summarize(lines, branches, summary)
     print("\n".join(table))
+    if not total[1] or not total[3]:
+        problems.append("no line or no branch figure in the merged data")
 
     with open(os.path.join(args.build, "uncovered.txt"), "w") as handle:
         for count, name, first, last in uncovered_ranges(lines, branches):
             handle.write(f"{name}:{first}-{last}  {count} lines\n")
 
-    # functional cover points, reported but not gated
-    missed = sorted(label for label, count in covers.items() if not count)
-    with open(os.path.join(args.build, "cover_points.txt"), "w") as handle:
-        for label in sorted(covers):
-            handle.write(f"{covers[label]:10d}  {label}\n")
-    bins = [label for label in covers if ":" not in label]
-    properties = [label for label in covers if ":" in label]
-    print(f"cover points: covergroup bins {sum(1 for b in bins if covers[b])}/{len(bins)}, "
-          f"cover properties {sum(1 for p in properties if covers[p])}/{len(properties)}, "
-          f"{len(missed)} never hit")
+    # Functional bins are reported, each hit or not, and not gated, because a run of a few
+    # tests leaves most of them unhit. Missing or unparsed data fails.
+    top_runs = any(run["group"] == "top" for run in runs)
+    bins_hit, bins_total, unexplained = report_bins(
+        covers, reasons, os.path.join(args.build, "cover_points.txt"), problems,
+        not args.only and not args.group, top_runs)
+    failed += problems
 
     line_share = percent(total[0], total[1])
     branch_share = percent(total[2], total[3])
@@ -438,6 +557,8 @@ def main():
         print(f"{passed} runs merged again, none run")
     else:
         print(f"{passed} passed, {len(failed)} failed")
+    print(f"covergroup bins {bins_hit}/{bins_total} hit, {len(unexplained)} unhit without a "
+          f"reason in {args.reasons}")
     verdict = "PASS" if not failed and not low else "FAIL"
     reasons = ""
     if low:
