@@ -1,5 +1,5 @@
-Code coverage
-=============
+Coverage
+========
 
 The simulator of the regression counts no line or branch coverage, so we
 run the same testbenches a second time in Verilator, built with
@@ -7,10 +7,12 @@ run the same testbenches a second time in Verilator, built with
 ``dv/scripts/coverage.py``, which reads the test list ``dv/tests.txt``,
 builds each bench once for every parameter set that its runs use, runs the
 unit and top-level groups in parallel over the cores and merges the data
-with ``verilator_coverage``. The target is 90 % of the RTL's lines and
-90 % of its branches. The script exits non-zero when either total is below
-that, when a build fails or when a run fails, because a check that cannot
-run must not pass.
+with ``verilator_coverage``. The same runs also count the bins of the
+top-level covergroups and the cover properties of the checkers, which the
+script reads from the same data files. The target is 90 % of the RTL's
+lines and 90 % of its branches. The script exits non-zero when either
+total is below that, when a build or a run fails, or when coverage data is
+missing or does not parse, because a check that cannot run must not pass.
 
 How it is measured
 ------------------
@@ -47,6 +49,35 @@ was measured, the runs of the other sets added no covered point. The
 option ``--all`` builds every set and runs the whole list, which took 17
 minutes on 8 cores. Every unit run is always included.
 
+Functional coverage
+-------------------
+
+The covergroups of the top-level testbench are described in the test
+plan. Verilator writes each bin to the run's data file as a point of type
+``covergroup``, with zero counts included, and each cover property of the
+checkers as a point of type ``user``. The script sums every bin over the
+passing runs and names it by covergroup, cover point and bin, for example
+``cg_range.cp_status.denom``. A cover property is named by its file and
+line. The console then shows the bins hit in each covergroup and every bin
+that no run hit, with the reason given for it in
+``dv/coverage/unhit_bins.txt``. A reason is a line with the bin's name and
+the reason after it. The covergroups print their own percentages at the
+end of a run as well, but Verilator returns zero from ``get_coverage()``,
+so those lines are not used.
+
+The bins are reported and not gated, because a run of a few tests leaves
+most of them unhit. The data itself is gated, and the script fails when:
+
+* a line of a run's data file or of the merged LCOV file does not parse,
+* the merged data has no line or no branch figure,
+* a covergroup of ``dv/tb/sfu_coverage.svh`` has no bins in the data
+  although top-level runs were merged,
+* the data holds fewer cover properties than the checkers of
+  ``rtl/sfu_checkers.f`` declare, when the whole list ran.
+
+A bin listed with a reason that a run then hits is reported, so that the
+list can be kept short.
+
 Outputs
 -------
 
@@ -59,12 +90,13 @@ The script writes into ``build/coverage``:
 * ``uncovered.txt``, the missed lines and branches grouped into ranges of
   file and line, largest first,
 * ``rtl.info``, the same data in the LCOV format, for ``genhtml``,
-* ``cover_points.txt``, the count of every covergroup bin and every
-  ``cover property`` of the checkers,
+* ``cover_points.txt``, every covergroup bin and every ``cover property``
+  of the checkers, marked ``hit`` or ``MISS``, with its count,
 * ``builds/`` and ``runs/``, with the log of each build and each run.
 
 ``--report-only`` merges the data of the last runs again without building,
-which is useful after a change of the exclusions. ``--only NAME`` selects
+which is useful after a change of the exclusions or of the reasons for
+unhit bins. ``--only NAME`` selects
 single runs, as in the regression script.
 
 Exclusions
@@ -102,9 +134,9 @@ matches no coverage point is reported so that it can be removed.
 Figures
 -------
 
-The figures below were measured by ``make coverage``, which runs the
-script with its defaults, on 69 runs in 27 builds and with the exclusions
-above. Each cell gives the covered count over the total.
+The figures below were measured by ``make coverage JOBS=2``, which runs
+the script with its defaults on two cores, on 81 runs in 29 builds and with
+the exclusions above. Each cell gives the covered count over the total.
 
 .. list-table::
    :header-rows: 1
@@ -114,8 +146,8 @@ above. Each cell gives the covered count over the total.
      - Lines
      - Branches
    * - acq
-     - 673 / 680 (99.0 %)
-     - 227 / 228 (99.6 %)
+     - 686 / 693 (99.0 %)
+     - 229 / 230 (99.6 %)
    * - common
      - 13 / 13 (100 %)
      - 10 / 10 (100 %)
@@ -129,7 +161,7 @@ above. Each cell gives the covered count over the total.
      - 464 / 464 (100 %)
      - 159 / 160 (99.4 %)
    * - host
-     - 421 / 422 (99.8 %)
+     - 425 / 426 (99.8 %)
      - 136 / 137 (99.3 %)
    * - rng
      - 179 / 179 (100 %)
@@ -138,19 +170,71 @@ above. Each cell gives the covered count over the total.
      - 329 / 329 (100 %)
      - 172 / 172 (100 %)
    * - tsu
-     - 290 / 292 (99.3 %)
+     - 292 / 294 (99.3 %)
      - 82 / 82 (100 %)
    * - ``sfu_top``
      - 2 / 2 (100 %)
      - 4 / 4 (100 %)
    * - Total
-     - 3,466 / 3,480 (99.6 %)
-     - 1,100 / 1,105 (99.5 %)
+     - 3,485 / 3,499 (99.6 %)
+     - 1,102 / 1,107 (99.5 %)
 
-Of the cover points, 219 of 221 covergroup bins and all 16 cover
-properties of the checkers were hit. The launch with a long preamble (64
-symbols or more) and the range result with a zero denominator (``0x3B``)
-were not.
+Every one of the 493 covergroup bins and of the 16 cover properties of the
+checkers was hit, so ``dv/coverage/unhit_bins.txt`` holds no entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15
+
+   * - Covergroup
+     - Bins hit
+   * - ``cg_result``
+     - 24 / 24
+   * - ``cg_launch``
+     - 197 / 197
+   * - ``cg_tx_request``
+     - 11 / 11
+   * - ``cg_tx_stamp``
+     - 2 / 2
+   * - ``cg_rx``
+     - 55 / 55
+   * - ``cg_range``
+     - 43 / 43
+   * - ``cg_tracker``
+     - 14 / 14
+   * - ``cg_aging``
+     - 2 / 2
+   * - ``cg_prediction``
+     - 11 / 11
+   * - ``cg_command``
+     - 19 / 19
+   * - ``cg_fifo_status``
+     - 17 / 17
+   * - ``cg_fifo_push``
+     - 3 / 3
+   * - ``cg_fifo_drop``
+     - 4 / 4
+   * - ``cg_flush``
+     - 6 / 6
+   * - ``cg_soft_reset``
+     - 54 / 54
+   * - ``cg_code_guard``
+     - 10 / 10
+   * - ``cg_code_write``
+     - 8 / 8
+   * - ``cg_readout``
+     - 8 / 8
+   * - ``cg_async_reset``
+     - 5 / 5
+
+Some cases have no bin, because no run can reach them. Kused cannot be
+1,024, because the marker time-out comes 1,024 symbols after detection and
+the carrier estimate takes K + 2 of them. Commands in flight stop at eight,
+the ranging unit's slot count. A burst at one command every 10 cycles sees
+its results after about 80 cycles, so the tracker's twelve slots are never
+all taken from the ports. Three results pushed in one cycle are checked by
+``fifo_corners``, but the TX push is not visible to the monitor, so only
+RX and tracker pushes are counted.
 
 The places that no test reaches yet are these, largest first:
 
@@ -168,10 +252,13 @@ The places that no test reaches yet are these, largest first:
 * ``sfu_fpd``, the wait in ``FPD_WINDOW`` while the interpolation core
   finishes a run cut short by a receive reset.
 
-The measured run took 9 minutes of wall time on 8 cores, while other jobs
-shared the machine, and 51 minutes of CPU time. Most of it is the C++
-compilation of the 27 builds, so a machine with fewer cores takes
-proportionally longer.
+The measured run took 15 minutes of wall time on two cores of a machine
+that other jobs kept busy (load average 15 to 25 on 8 cores). The builds
+took 882 s of wall time one after another, each on three compiler jobs,
+and the runs 845 s, two at a time. The runs added with the functional
+cover points take 58 s of that. Before they were added, the script took 9
+minutes on 8 cores, most of it the C++ compilation, and a machine with
+fewer cores takes proportionally longer.
 
 What is not measured
 --------------------
@@ -185,7 +272,6 @@ What is not measured
   over many seeds and is left out for time.
 * The random start state of the ``RANDOM_INIT=`` runs, which only the
   regression checks.
-* The covergroup percentages that the benches print at the end of a run
-  read zero in Verilator, because ``get_coverage()`` returns zero there.
-  ``cover_points.txt`` has the real bin counts. Verilator also ignores
-  ``binsof`` in crosses. The cover points are reported and not gated.
+* Crosses with ``binsof`` selections, which Verilator ignores. The
+  crosses of the covergroups are plain, so every cell of a cross is a bin.
+* Functional bins of the unit benches, which have no covergroups.

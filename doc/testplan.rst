@@ -204,6 +204,46 @@ Tests
        zero-stuffed code. The streamed samples times 2^(E + 8) must match it
        after one complex gain within 1 % of unity and with at least 30 dB
        SQNR (bit for bit with the noise off), with the peak at p.
+   * - ``tx_long``
+     - Launches of 64 symbols, of 65 to 300 symbols and of P = 0, which
+       sends 1,024 symbols, each checked pulse by pulse with its TX result.
+       A request about four cycles ahead, under the minimum lead, gives
+       ``TX_LATE`` and no frame, and the next launch is exact.
+   * - ``ranging_limits``
+     - Two replies received just after a wrap of the system time, then
+       local launches placed by time loads so that their TX timestamps
+       give chosen intervals. Commands with four zero intervals
+       (``RNG_DENOM``), intervals of 1 to 150 units, intervals of
+       2^32 − 1 and 2^32, each interval negative, a remote clock wrapping
+       inside the exchange together with the local time, stale poll and
+       final tags, equal intervals (tof of zero), and predictions before, at
+       and after the last update. Two bursts of back-to-back commands
+       follow. One of ``FIFO_DEPTH`` commands over every controller fills
+       the FIFO and is flushed. One of two more on controller 0 alone keeps
+       eight commands in flight, overflows the FIFO and drops RANGE
+       results, which are read out with ``FIFO_STATUS`` after each pop. A
+       second controller is then
+       updated across a lowered ``TRK_DT_LIMIT`` by a reply stamped ahead
+       of the system time, so its state is reinitialized by dt and not by
+       aging. Every result is checked bit for bit against the model.
+   * - ``reset_states``
+     - Each soft reset in each receive state (idle, search, estimate,
+       accumulation, engine, detector and a readout held by ``tready``),
+       each reached by polling ``STATUS``, with the CIR streamed under 3 %
+       random stalls. A receive-path reset past
+       detection gives ``RX_ABORTED`` and cuts a held packet, the other
+       resets leave the frame and the packet alone. The receive-path reset,
+       the FIFO flush and the tracker clear are also issued with a TX
+       pending and in flight, and the launch stays exact.
+   * - ``rx_mix``
+     - Single-path frames with Kacc of 1 and of 2 to 15 at −12, 0 and
+       +12 ppm, at +3 and −30 ppm, and 256 accumulated symbols at 0 ppm,
+       all at 20 dB. Then a first path with an echo 6 dB under it 4 ns
+       later at 10 and 20 dB, and a first path 6 dB under an echo 2 ns
+       later at 20 dB, 30 dB and without noise. Single-path frames are
+       checked within 64 units and two-path frames within 128. The channel
+       changes with the receiver off, so that the search takes its noise
+       floor at the new SNR.
 
 Interface checks
 ----------------
@@ -225,35 +265,111 @@ The interfaces carry concurrent assertions that hold in every test:
 Cover points
 ------------
 
+The cover points live in ``dv/tb/sfu_coverage.svh``. They are sampled
+from the results that the scoreboard pops, from the model as it predicts
+each command, from the channel model's settings, and from a passive
+monitor of the APB, DAC and stream ports and the probe nets. The bins are
+plain and the crosses have no ``binsof``, because Verilator, which counts
+them in ``make coverage``, ignores ``binsof``.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 50 20
+   :widths: 22 58 20
 
-   * - Cover point
+   * - Covergroup
      - Bins
-     - Tests
-   * - Result outcome
-     - Every result type with each status it can carry (16 bins)
-     - all
-   * - Result controller
-     - Controller field 0 to 7
-     - ``exchange_ppm``, ``ranging_burst``
-   * - Launch lane and fine delay
-     - Lane × fine code, 128 cells
-     - ``tx_launch`` with ``+LAUNCHES=128``
-   * - Preamble length of a launch
-     - short (1 to 15), poll (16 to 63), long (64 and more)
-     - ``tx_launch``, exchanges
-   * - Resets in mid-traffic
-     - receive-path reset and ``rst_n`` in the accumulation, TX abort in
-       flight and while pending, FIFO flush of a full FIFO, tracker clear
-     - ``rx_errors``, ``tx_launch``, ``reg_access``, ``fifo_overflow``,
-       ``exchange_ppm``
-   * - Timebase wrap
-     - between a TX request and its launch, in a TX timestamp, within an
-       exchange
-     - ``timebase``, ``exchange_ppm``
+     - Sampled from
+   * - ``cg_result``
+     - Every result type with each status it can carry (16 bins) and the
+       controller field 0 to 7.
+     - popped results
+   * - ``cg_launch``
+     - Lane × fine code (128 cells) and the preamble length: 1 to 15, 16
+       to 63, 64 and more.
+     - DAC monitor
+   * - ``cg_tx_request``
+     - Lead of T over the request's system time: in the past, under 7
+       cycles, within a cycle of the 1,024-unit minimum, ahead, and 2^39
+       or more ahead (more than 2^24 units negative). A wrap of the system
+       time before the launch. P of 1 to 15, 16 to 63, 64 to 1,023 and 0.
+     - APB monitor, system time
+   * - ``cg_tx_stamp``
+     - A TX timestamp that wraps past 2^40.
+     - model
+   * - ``cg_rx``
+     - Status (6 bins). Kused of 1, 2 to 15, 16 to 63, 64 to 255 and 256
+       to 1,023 (1,024 cannot be reached, because the marker time-out comes
+       1,024 symbols after detection and the carrier estimate takes K + 2
+       of them). Clock offset negative, zero or positive, and 0, up
+       to 5, up to 20 and over 20 ppm. SNR under 12 dB, 12 to 25 dB, 25 to
+       100 dB and noise off. Single path, first path strongest, first path
+       weaker than an echo. Samples of drift over the accumulation, which
+       the delay buffer takes as slips: none, 1 to 3, 4 or more. Crosses of
+       Kused × offset sign and path profile × SNR.
+     - popped results, channel model
+   * - ``cg_range``
+     - Status (4 bins), which tag is stale (poll, reply, final, several).
+       Ra, Da, Rb and Db each negative, zero, 1 to 65,535, normal, within
+       2^24 under 2^32, and 2^32 or more. A wrap of the local or the remote
+       time between the first and last timestamp. 2D of 1 to 63, 64 to 511
+       and 512 or more, and tof negative, zero, positive or saturated.
+     - model
+   * - ``cg_tracker``
+     - An update that reinitializes a state never set, cleared or aged
+       out, one that reinitializes because dt ≤ 0 or dt > L, and a filter
+       step. The controller 0 to 7.
+     - model
+   * - ``cg_aging``
+     - A state invalidated by a negative age or by an age over L.
+     - model
+   * - ``cg_prediction``
+     - Range or predict result × Tp before, at or after the last update.
+     - model
+   * - ``cg_command``
+     - Range command or prediction request × taken at once or held with
+       ``pready`` low. A command for a controller whose last command is
+       still in flight. Commands in flight when one is issued: 0, 1, 2 to
+       7, and 8 or more, which fills the ranging unit's slots.
+       Prediction mask empty, one, several, all controllers, or with bits
+       at or over ``CTRL_COUNT``.
+     - APB monitor, tracker strobe
+   * - ``cg_fifo_status``
+     - Level empty, one, partial, one free, full × the overflow flag.
+     - ``FIFO_STATUS`` reads
+   * - ``cg_fifo_push``
+     - An RX result, a tracker result, and both in one cycle.
+     - probe nets
+   * - ``cg_fifo_drop``
+     - A dropped RX, TX, RANGE and PREDICT result.
+     - model
+   * - ``cg_flush``
+     - A flush of an empty, partial, full and overflowed FIFO, and a push
+       in the cycle the flush acts.
+     - APB monitor, model, probe nets
+   * - ``cg_soft_reset``
+     - Each soft reset × receive state (idle, search, estimate,
+       accumulation, engine, detector, readout) and × TX state (idle,
+       pending, in flight).
+     - APB monitor, ``STATUS`` reads, DAC port
+   * - ``cg_code_guard``, ``cg_code_write``
+     - A refused ``CODE`` or ``CODE_COMMIT`` write by guard source
+       (``RX_ENABLE``, acquisition, engine, detector, readout, spectrum,
+       TX pending, TX in flight), and accepted or refused × code or commit.
+     - APB monitor, ``STATUS`` reads, DAC port
+   * - ``cg_readout``
+     - A packet complete, cut by the engine or cut by a receive-path
+       reset, its stall cycles (none, 1 to 15, 16 or more), and a stalled
+       header.
+     - stream port
+   * - ``cg_async_reset``
+     - ``rst_n`` asserted while idle, with the receiver enabled, in a TX
+       frame, with commands in flight and in a packet, taken from the cycle
+       before the reset.
+     - ports, APB monitor
 
-The result and launch cover points are covergroups and are printed at the
-end of every run. The reset and wrap points are directed and are covered by
-the tests named.
+The receive state of a soft reset and the source of a refused code write
+come from the last ``STATUS`` read, if the test read it within 64 cycles
+before the write, and otherwise fall in no bin. A push of the TX result is
+not visible on the probe nets, so three pushes in a cycle are checked by
+``fifo_corners`` and not counted here. ``make coverage`` reports every bin,
+and ``doc/coverage.rst`` lists those that no run hits with the reason.

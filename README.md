@@ -87,7 +87,7 @@ calls it.
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
 | `make formal` | the engine's bank-conflict and pass-order proofs |
 | `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make coverage` | line and branch coverage of `rtl/` with Verilator |
+| `make coverage` | line and branch coverage of `rtl/` and the top-level covergroup bins, with Verilator |
 | `make synth` | synthesis of the default build at the slow corner |
 
 `make accuracy` and `make synth` run outside `make check`. Every tool that is
@@ -141,9 +141,6 @@ memory and the code spectrum, and one one-port RAM for the delay buffer).
   about 42,000 cells, to take a command every ten cycles. A pipelined
   divider would be smaller. The ranging unit's slots repeat the same slot
   and divider control, which one shared module could serve.
-- Two cover points are not hit by the top-level runs: a launch of 64 or
-  more preamble symbols, and a RANGE result with `RNG_DENOM`, which needs
-  four zero intervals and is covered only in the ranging unit's test.
 - `make coverage` leaves out 14 top-level runs of `dv/tests.txt` to stay
   near ten minutes; `python3 dv/scripts/coverage.py --all` runs them.
 - Saturation of the accumulator is not reported at the ports; the CIR
