@@ -518,7 +518,6 @@ class sfu_coverage;
   bit [2:0] command_ctrl;
   int range_in_flight[8];
   int results_owed[$];
-  bit [2:0] results_ctrl[$];
   bit packet_open;
   bit packet_reset;
   int stall_cycles;
@@ -542,7 +541,6 @@ class sfu_coverage;
     command_ctrl = 0;
     foreach (range_in_flight[c]) range_in_flight[c] = 0;
     results_owed.delete();
-    results_ctrl.delete();
     packet_open   = 0;
     packet_reset  = 0;
     stall_cycles  = 0;
@@ -630,7 +628,7 @@ class sfu_coverage;
       REG_TX_TIME_LO: tx_time_low = data;
       REG_TX_TIME_HI: tx_time_high = data;
       REG_RNG_CMD: command_ctrl = data[2:0];
-      REG_TX_REQ: sample_request(data, cycle);
+      REG_TX_REQ: sample_request(data);
       REG_SOFT_RESET: sample_soft_reset(data, cycle);
       REG_RNG_HI, REG_PREDICT_REQ: begin
         command_predict = (addr == REG_PREDICT_REQ);
@@ -648,12 +646,10 @@ class sfu_coverage;
           else if (mask_count == 1) predict_mask_kind = 1;
           else predict_mask_kind = 2;
           results_owed.push_back(mask_count);
-          results_ctrl.push_back(0);
         end else begin
           command_repeat = (range_in_flight[command_ctrl] > 0);
           range_in_flight[command_ctrl]++;
           results_owed.push_back(1);
-          results_ctrl.push_back(command_ctrl);
         end
         cg_command.sample();
       end
@@ -661,7 +657,7 @@ class sfu_coverage;
     endcase
   endfunction
 
-  function void sample_request(bit [31:0] data, longint cycle);
+  function void sample_request(bit [31:0] data);
     longint launch;
     longint now;
     longint lead;
@@ -708,13 +704,11 @@ class sfu_coverage;
     if (kind == RES_TYPE_RANGE && range_in_flight[id] > 0) range_in_flight[id]--;
     while (results_owed.size() > 0 && results_owed[0] == 0) begin
       void'(results_owed.pop_front());
-      void'(results_ctrl.pop_front());
     end
     if (results_owed.size() > 0) begin
       results_owed[0]--;
       if (results_owed[0] == 0) begin
         void'(results_owed.pop_front());
-        void'(results_ctrl.pop_front());
       end
     end
   endfunction

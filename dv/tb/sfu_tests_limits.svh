@@ -14,8 +14,8 @@ class sfu_test_tx_long extends sfu_test_base;
     lengths = '{64, $urandom_range(65, 300), 0};
     foreach (lengths[i]) long_launch(lengths[i], 8'(8'h60 + i));
 
-    // A T ten cycles out when the first of the three writes starts is under the minimum lead
-    // of eight cycles by the time TX_REQ is written, and still ahead of it.
+    // We aim T ten cycles ahead of the first of the three writes, so that at TX_REQ it is ahead
+    // of the system time but under the minimum lead of eight cycles.
     late_request(launch_time(10, 1, 6'd5), 8'h6A);
     long_launch(64, 8'h6B);
   endtask
@@ -106,7 +106,7 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
     command(0, 8'h83, reply_tag, 8'h81, remote, wrap40(remote + 1), wrap40(remote + 101),
             "Da of zero");
 
-    // intervals near the 2^32 limit, and over it
+    // intervals near the 2^32 limit, and at it or below zero
     command(0, 8'h84, reply_tag, 8'h85, remote, wrap40(remote + limit - (1 << 20)), wrap40(
             remote + 2 * limit - (1 << 20) - 1), "intervals just under 2^32");
     command(0, 8'h86, reply_tag, 8'h82, remote, wrap40(remote + 10), wrap40(remote + 20),
@@ -121,7 +121,6 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
             "negative Ra");
     command(0, 8'h83, reply_tag, 8'h83, remote, wrap40(remote + 10), wrap40(remote + 20),
             "negative Da");
-
     command(0, 8'h83, reply_tag, 8'h87, remote, wrap40(remote + 10), wrap40(remote + 20),
             "Da of 2^32");
     command(0, 8'h83, reply_tag, 8'h82, remote, wrap40(remote + limit), wrap40(remote + limit + 10),
@@ -170,9 +169,8 @@ class sfu_test_ranging_limits extends sfu_test_rx_base;
   endtask
 
   // Back-to-back commands: a burst over every controller that fills the FIFO and is flushed,
-  // and one on controller 0 alone that overflows it and is read out with FIFO_STATUS after each
-  // pop. Each command of the second waits for the update before it, so the commands in flight
-  // pile up to more than the tracker's twelve slots.
+  // and one on controller 0 alone that keeps eight commands in flight and overflows the FIFO.
+  // The second is read out with FIFO_STATUS after each pop.
   task bursts();
     sfu_result results[$];
     bit [31:0] status;
