@@ -252,11 +252,11 @@ The places that no test reaches yet are these, largest first:
 * ``sfu_fpd``, the wait in ``FPD_WINDOW`` while the interpolation core
   finishes a run cut short by a receive reset.
 
-The measured run took 15 minutes of wall time on two cores of a machine
-that other jobs kept busy (load average 15 to 25 on 8 cores). The builds
-took 882 s of wall time one after another, each on three compiler jobs,
-and the runs 845 s, two at a time. The runs added with the functional
-cover points take 58 s of that. Before they were added, the script took 9
+The measured run took 17 minutes of wall time on two cores of a machine
+that other jobs kept busy (load average 10 to 25 on 8 cores). The builds
+took 1,012 s of wall time one after another, each on three compiler jobs,
+and the runs 969 s, two at a time. The runs added with the functional
+cover points take 93 s of that. Before they were added, the script took 9
 minutes on 8 cores, most of it the C++ compilation, and a machine with
 fewer cores takes proportionally longer.
 
