@@ -40,5 +40,6 @@ package sfu_tb_pkg;
   `include "sfu_tests_saturation.svh"
   `include "sfu_transactions.svh"
   `include "sfu_tests_random.svh"
+  `include "sfu_tests_limits.svh"
   `include "sfu_test_select.svh"
 endpackage
