@@ -41,7 +41,22 @@ phase, so in every access cycle the registered copies are the transfer's
 own, and only ``psel`` and ``penable`` are used straight from the ports.
 This keeps the address decode and the merge of the write data off the
 input paths, which had come within 200 ps of the clock in synthesis. It
-adds no wait state. The command registers are the exception, described
+adds no wait state.
+
+The read side works the same way. The setup phase also registers a one-hot
+read select with one bit per readable register and one per code word, and
+in the access phase ``prdata`` is a flat AND-OR of those bits with the
+register values. No address, counter, adder or compare lies between a
+register and ``prdata``, because the output port leaves only part of the
+cycle. The FIFO window reads registers too: the FIFO keeps its head entry
+and its empty and full flags in registers of their own (see below).
+
+The busy flags behind the code guard arrive late from the other units, and
+some of them are not registered there. Only ``pslverr``, ``STATUS`` and the
+writes of the code words and ``CODE_COMMIT`` depend on them. Every other
+register is written with an enable that leaves the guard out, and the error
+flags of the setup phase (unmapped, read-only, guarded) are registered, so
+the guard meets them in the last gate or two. The command registers are the exception, described
 below, because they load from the setup phase on.
 
 A write with some strobes low keeps the other bytes of the register. Every
@@ -170,6 +185,16 @@ take only the flush, which is registered. A pop can let in at most one
 more result, always into the slot of the head that it removes, and that
 entry is written into its slot one cycle later from a register. It is then
 the newest entry, so it is never read in that cycle.
+
+The head entry, the level and the empty and full flags are registers, so a
+read of ``FIFO_DATA0`` to ``FIFO_DATA3`` or ``FIFO_STATUS`` takes no pointer
+mux or compare on its way to ``prdata``. The FIFO works out the next level
+and flags for no pop, a pop and a flush, and the pop and the flush pick one
+of them last, as for the acceptance. After a pop the head register loads the
+entry behind the head, or the first result pushed in that cycle if the
+popped entry was the last one. The head reads as zero while the FIFO is
+empty. The slot behind the head is never the one written late, because APB
+needs a setup cycle between two pops.
 
 The flush is the pulse in cycle C + 1 after the ``SOFT_RESET`` write. It
 empties the FIFO and clears the overflow flag, and the results pushed in

@@ -232,9 +232,50 @@ module sfu_host_apb #(
   localparam [APB_ADDR_W-1:0] CODE_PAGE_VALUE = REG_CODE_BASE >> (CODE_INDEX_W + 2);
   localparam [WORD_ADDR_W-CODE_INDEX_W-1:0] CODE_PAGE = CODE_PAGE_VALUE[WORD_ADDR_W-CODE_INDEX_W-1:0];
 
+  // read sources, one select bit each
+  localparam READ_ID = 0;
+  localparam READ_CONFIG_INFO = 1;
+  localparam READ_CTRL = 2;
+  localparam READ_STATUS = 3;
+  localparam READ_IRQ_STATUS = 4;
+  localparam READ_IRQ_ENABLE = 5;
+  localparam READ_FE_CFG = 6;
+  localparam READ_ACQ_CFG0 = 7;
+  localparam READ_ACQ_CFG1 = 8;
+  localparam READ_ACQ_CFG2 = 9;
+  localparam READ_FPD_CFG = 10;
+  localparam READ_ANT_DELAY = 11;
+  localparam READ_TX_CFG = 12;
+  localparam READ_RX_TAG = 13;
+  localparam READ_TIME_LOAD_LO = 14;
+  localparam READ_TIME_LOAD_HI = 15;
+  localparam READ_TIME_SNAP_LO = 16;
+  localparam READ_TIME_SNAP_HI = 17;
+  localparam READ_TX_TIME_LO = 18;
+  localparam READ_TX_TIME_HI = 19;
+  localparam READ_TRK_ALPHA = 20;
+  localparam READ_TRK_BETA = 21;
+  localparam READ_TRK_DT_LIMIT = 22;
+  localparam READ_PRES_TIME_LO = 23;
+  localparam READ_PRES_TIME_HI = 24;
+  localparam READ_RNG_CMD = 25;
+  localparam READ_RNG_RX1 = 26;
+  localparam READ_RNG_TX2 = 27;
+  localparam READ_RNG_RX3 = 28;
+  localparam READ_RNG_HI = 29;
+  localparam READ_FIFO_STATUS = 30;
+  localparam READ_FIFO_DATA0 = 31;
+  localparam READ_FIFO_DATA1 = 32;
+  localparam READ_FIFO_DATA2 = 33;
+  localparam READ_FIFO_DATA3 = 34;
+  localparam READ_RX_PEAK = 35;
+  localparam READ_RX_CFO = 36;
+  localparam READ_CODE = 37;
+  localparam READ_SOURCES = READ_CODE + CODE_WORDS;
+
   // access phase
   reg host_apb_live;
-  reg [WORD_ADDR_W-1:0] host_apb_word;
+  reg [CODE_INDEX_W-1:0] host_apb_code_index;
   reg host_apb_write;
   reg [APB_DATA_W-1:0] host_apb_wdata;
   reg [APB_STRB_W-1:0] host_apb_strobe;
@@ -250,13 +291,16 @@ module sfu_host_apb #(
   wire host_apb_commit;
   wire host_apb_commit_write;
   wire host_apb_commit_read;
+  wire host_apb_update;
   wire [APB_DATA_W-1:0] host_apb_mask;
 
   // decode
-  reg host_apb_mapped;
-  reg host_apb_read_only;
+  reg [READ_SOURCES-1:0] host_apb_setup_read;
+  reg [READ_SOURCES-1:0] host_apb_read;
+  wire [READ_SOURCES*APB_DATA_W-1:0] host_apb_read_image;
+  reg host_apb_refused;
+  reg host_apb_guarded;
   reg host_apb_code_hit;
-  wire [CODE_INDEX_W-1:0] host_apb_code_index;
   wire host_apb_command_hit;
   reg host_apb_hit_ctrl;
   reg host_apb_hit_soft_reset;
@@ -339,7 +383,6 @@ module sfu_host_apb #(
   wire [APB_DATA_W-1:0] host_val_fifo_status;
   wire [APB_DATA_W-1:0] host_val_rx_peak;
   wire [APB_DATA_W-1:0] host_val_rx_cfo;
-  wire [APB_DATA_W-1:0] host_val_code;
 
   // write data merged into the addressed register
   // each register takes only its own fields of its merge
@@ -397,14 +440,14 @@ module sfu_host_apb #(
   // used live there, which keeps the address decode off the input paths.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_apb_word   <= {WORD_ADDR_W{1'b0}};
-      host_apb_write  <= 1'b0;
-      host_apb_wdata  <= {APB_DATA_W{1'b0}};
+      host_apb_code_index <= {CODE_INDEX_W{1'b0}};
+      host_apb_write <= 1'b0;
+      host_apb_wdata <= {APB_DATA_W{1'b0}};
       host_apb_strobe <= {APB_STRB_W{1'b0}};
     end else begin
-      host_apb_word   <= host_apb_setup_word;
-      host_apb_write  <= pwrite;
-      host_apb_wdata  <= pwdata;
+      host_apb_code_index <= host_apb_setup_word[CODE_INDEX_W-1:0];
+      host_apb_write <= pwrite;
+      host_apb_wdata <= pwdata;
       host_apb_strobe <= pstrb;
     end
   end
@@ -412,8 +455,9 @@ module sfu_host_apb #(
   // address decode
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_apb_mapped <= 1'b0;
-      host_apb_read_only <= 1'b0;
+      host_apb_read <= {READ_SOURCES{1'b0}};
+      host_apb_refused <= 1'b0;
+      host_apb_guarded <= 1'b0;
       host_apb_code_hit <= 1'b0;
       host_apb_hit_ctrl <= 1'b0;
       host_apb_hit_soft_reset <= 1'b0;
@@ -449,8 +493,10 @@ module sfu_host_apb #(
       host_apb_hit_fifo_status <= 1'b0;
       host_apb_hit_fifo_data3 <= 1'b0;
     end else begin
-      host_apb_mapped <= host_apb_setup_mapped;
-      host_apb_read_only <= host_apb_setup_read_only;
+      host_apb_read <= host_apb_setup_read;
+      host_apb_refused <= ~host_apb_setup_mapped | (pwrite & host_apb_setup_read_only);
+      host_apb_guarded <= pwrite & (host_apb_setup_code_hit |
+          (host_apb_setup_word == REG_CODE_COMMIT[APB_ADDR_W-1:2]));
       host_apb_code_hit <= host_apb_setup_code_hit;
       host_apb_hit_ctrl <= (host_apb_setup_word == REG_CTRL[APB_ADDR_W-1:2]);
       host_apb_hit_soft_reset <= (host_apb_setup_word == REG_SOFT_RESET[APB_ADDR_W-1:2]);
@@ -498,9 +544,6 @@ module sfu_host_apb #(
   };
 
   assign host_apb_command_hit = host_apb_hit_rng_hi | host_apb_hit_predict_req;
-
-  // code window, only the first N/64 words are mapped
-  assign host_apb_code_index = host_apb_word[CODE_INDEX_W-1:0];
 
   // mapped and read-only flags of the presented address
   always @(*) begin
@@ -557,73 +600,127 @@ module sfu_host_apb #(
     endcase
   end
 
-  // read mux
+  // read select of the presented address
+  // We decode it in the setup phase, so the access phase only ANDs and ORs
+  // register values onto prdata. The output delay leaves prdata about half
+  // the cycle.
   always @(*) begin
-    prdata = {APB_DATA_W{1'b0}};
+    host_apb_setup_read = {READ_SOURCES{1'b0}};
     case ({
-      host_apb_word, 2'b00
+      host_apb_setup_word, 2'b00
     })
-      REG_ID: prdata = SFU_ID_VALUE;
-      REG_CONFIG_INFO: prdata = host_val_config_info;
-      REG_CTRL: prdata = host_val_ctrl;
-      REG_SOFT_RESET: prdata = {APB_DATA_W{1'b0}};
-      REG_STATUS: prdata = host_val_status;
-      REG_IRQ_STATUS: prdata = host_val_irq_status;
-      REG_IRQ_ENABLE: prdata = host_val_irq_enable;
-      REG_FE_CFG: prdata = host_val_fe_cfg;
-      REG_ACQ_CFG0: prdata = host_val_acq_cfg0;
-      REG_ACQ_CFG1: prdata = host_val_acq_cfg1;
-      REG_ACQ_CFG2: prdata = host_val_acq_cfg2;
-      REG_FPD_CFG: prdata = host_val_fpd_cfg;
-      REG_ANT_DELAY: prdata = host_val_ant_delay;
-      REG_TX_CFG: prdata = host_val_tx_cfg;
-      REG_RX_TAG: prdata = host_val_rx_tag;
-      REG_CODE_COMMIT: prdata = {APB_DATA_W{1'b0}};
-      REG_TIME_LOAD_LO: prdata = host_val_time_load_lo;
-      REG_TIME_LOAD_HI: prdata = host_val_time_load_hi;
-      REG_TIME_LOAD: prdata = {APB_DATA_W{1'b0}};
-      REG_TIME_SNAP_LO: prdata = sys_time[APB_DATA_W-1:0];
-      REG_TIME_SNAP_HI: prdata = host_val_time_snap_hi;
-      REG_TX_TIME_LO: prdata = host_reg_tx_time_lo;
-      REG_TX_TIME_HI: prdata = host_val_tx_time_hi;
-      REG_TX_REQ: prdata = {APB_DATA_W{1'b0}};
-      REG_TRK_ALPHA: prdata = host_val_trk_alpha;
-      REG_TRK_BETA: prdata = host_val_trk_beta;
-      REG_TRK_DT_LIMIT: prdata = cfg_trk_dt_limit;
-      REG_PRES_TIME_LO: prdata = host_reg_pres_time_lo;
-      REG_PRES_TIME_HI: prdata = host_val_pres_time_hi;
-      REG_PREDICT_REQ: prdata = {APB_DATA_W{1'b0}};
-      REG_RNG_CMD: prdata = host_val_rng_cmd;
-      REG_RNG_RX1: prdata = host_reg_rng_rx1;
-      REG_RNG_TX2: prdata = host_reg_rng_tx2;
-      REG_RNG_RX3: prdata = host_reg_rng_rx3;
-      REG_RNG_HI: prdata = host_val_rng_hi;
-      REG_FIFO_STATUS: prdata = host_val_fifo_status;
-      REG_FIFO_DATA0: prdata = host_fifo_head[0*APB_DATA_W+:APB_DATA_W];
-      REG_FIFO_DATA1: prdata = host_fifo_head[1*APB_DATA_W+:APB_DATA_W];
-      REG_FIFO_DATA2: prdata = host_fifo_head[2*APB_DATA_W+:APB_DATA_W];
-      REG_FIFO_DATA3: prdata = host_fifo_head[3*APB_DATA_W+:APB_DATA_W];
-      REG_RX_PEAK: prdata = host_val_rx_peak;
-      REG_RX_CFO: prdata = host_val_rx_cfo;
+      REG_ID: host_apb_setup_read[READ_ID] = 1'b1;
+      REG_CONFIG_INFO: host_apb_setup_read[READ_CONFIG_INFO] = 1'b1;
+      REG_CTRL: host_apb_setup_read[READ_CTRL] = 1'b1;
+      REG_STATUS: host_apb_setup_read[READ_STATUS] = 1'b1;
+      REG_IRQ_STATUS: host_apb_setup_read[READ_IRQ_STATUS] = 1'b1;
+      REG_IRQ_ENABLE: host_apb_setup_read[READ_IRQ_ENABLE] = 1'b1;
+      REG_FE_CFG: host_apb_setup_read[READ_FE_CFG] = 1'b1;
+      REG_ACQ_CFG0: host_apb_setup_read[READ_ACQ_CFG0] = 1'b1;
+      REG_ACQ_CFG1: host_apb_setup_read[READ_ACQ_CFG1] = 1'b1;
+      REG_ACQ_CFG2: host_apb_setup_read[READ_ACQ_CFG2] = 1'b1;
+      REG_FPD_CFG: host_apb_setup_read[READ_FPD_CFG] = 1'b1;
+      REG_ANT_DELAY: host_apb_setup_read[READ_ANT_DELAY] = 1'b1;
+      REG_TX_CFG: host_apb_setup_read[READ_TX_CFG] = 1'b1;
+      REG_RX_TAG: host_apb_setup_read[READ_RX_TAG] = 1'b1;
+      REG_TIME_LOAD_LO: host_apb_setup_read[READ_TIME_LOAD_LO] = 1'b1;
+      REG_TIME_LOAD_HI: host_apb_setup_read[READ_TIME_LOAD_HI] = 1'b1;
+      REG_TIME_SNAP_LO: host_apb_setup_read[READ_TIME_SNAP_LO] = 1'b1;
+      REG_TIME_SNAP_HI: host_apb_setup_read[READ_TIME_SNAP_HI] = 1'b1;
+      REG_TX_TIME_LO: host_apb_setup_read[READ_TX_TIME_LO] = 1'b1;
+      REG_TX_TIME_HI: host_apb_setup_read[READ_TX_TIME_HI] = 1'b1;
+      REG_TRK_ALPHA: host_apb_setup_read[READ_TRK_ALPHA] = 1'b1;
+      REG_TRK_BETA: host_apb_setup_read[READ_TRK_BETA] = 1'b1;
+      REG_TRK_DT_LIMIT: host_apb_setup_read[READ_TRK_DT_LIMIT] = 1'b1;
+      REG_PRES_TIME_LO: host_apb_setup_read[READ_PRES_TIME_LO] = 1'b1;
+      REG_PRES_TIME_HI: host_apb_setup_read[READ_PRES_TIME_HI] = 1'b1;
+      REG_RNG_CMD: host_apb_setup_read[READ_RNG_CMD] = 1'b1;
+      REG_RNG_RX1: host_apb_setup_read[READ_RNG_RX1] = 1'b1;
+      REG_RNG_TX2: host_apb_setup_read[READ_RNG_TX2] = 1'b1;
+      REG_RNG_RX3: host_apb_setup_read[READ_RNG_RX3] = 1'b1;
+      REG_RNG_HI: host_apb_setup_read[READ_RNG_HI] = 1'b1;
+      REG_FIFO_STATUS: host_apb_setup_read[READ_FIFO_STATUS] = 1'b1;
+      REG_FIFO_DATA0: host_apb_setup_read[READ_FIFO_DATA0] = 1'b1;
+      REG_FIFO_DATA1: host_apb_setup_read[READ_FIFO_DATA1] = 1'b1;
+      REG_FIFO_DATA2: host_apb_setup_read[READ_FIFO_DATA2] = 1'b1;
+      REG_FIFO_DATA3: host_apb_setup_read[READ_FIFO_DATA3] = 1'b1;
+      REG_RX_PEAK: host_apb_setup_read[READ_RX_PEAK] = 1'b1;
+      REG_RX_CFO: host_apb_setup_read[READ_RX_CFO] = 1'b1;
       default: begin
-        if (host_apb_code_hit) begin
-          prdata = host_val_code;
-        end
+        host_apb_setup_read[READ_CODE+:CODE_WORDS] = {
+          {(CODE_WORDS - 1) {1'b0}}, host_apb_setup_code_hit
+        } << host_apb_setup_word[CODE_INDEX_W-1:0];
       end
     endcase
+  end
+
+  // read images
+  assign host_apb_read_image[READ_ID*APB_DATA_W+:APB_DATA_W] = SFU_ID_VALUE;
+  assign host_apb_read_image[READ_CONFIG_INFO*APB_DATA_W+:APB_DATA_W] = host_val_config_info;
+  assign host_apb_read_image[READ_CTRL*APB_DATA_W+:APB_DATA_W] = host_val_ctrl;
+  assign host_apb_read_image[READ_STATUS*APB_DATA_W+:APB_DATA_W] = host_val_status;
+  assign host_apb_read_image[READ_IRQ_STATUS*APB_DATA_W+:APB_DATA_W] = host_val_irq_status;
+  assign host_apb_read_image[READ_IRQ_ENABLE*APB_DATA_W+:APB_DATA_W] = host_val_irq_enable;
+  assign host_apb_read_image[READ_FE_CFG*APB_DATA_W+:APB_DATA_W] = host_val_fe_cfg;
+  assign host_apb_read_image[READ_ACQ_CFG0*APB_DATA_W+:APB_DATA_W] = host_val_acq_cfg0;
+  assign host_apb_read_image[READ_ACQ_CFG1*APB_DATA_W+:APB_DATA_W] = host_val_acq_cfg1;
+  assign host_apb_read_image[READ_ACQ_CFG2*APB_DATA_W+:APB_DATA_W] = host_val_acq_cfg2;
+  assign host_apb_read_image[READ_FPD_CFG*APB_DATA_W+:APB_DATA_W] = host_val_fpd_cfg;
+  assign host_apb_read_image[READ_ANT_DELAY*APB_DATA_W+:APB_DATA_W] = host_val_ant_delay;
+  assign host_apb_read_image[READ_TX_CFG*APB_DATA_W+:APB_DATA_W] = host_val_tx_cfg;
+  assign host_apb_read_image[READ_RX_TAG*APB_DATA_W+:APB_DATA_W] = host_val_rx_tag;
+  assign host_apb_read_image[READ_TIME_LOAD_LO*APB_DATA_W+:APB_DATA_W] = host_val_time_load_lo;
+  assign host_apb_read_image[READ_TIME_LOAD_HI*APB_DATA_W+:APB_DATA_W] = host_val_time_load_hi;
+  assign host_apb_read_image[READ_TIME_SNAP_LO*APB_DATA_W+:APB_DATA_W] = sys_time[APB_DATA_W-1:0];
+  assign host_apb_read_image[READ_TIME_SNAP_HI*APB_DATA_W+:APB_DATA_W] = host_val_time_snap_hi;
+  assign host_apb_read_image[READ_TX_TIME_LO*APB_DATA_W+:APB_DATA_W] = host_reg_tx_time_lo;
+  assign host_apb_read_image[READ_TX_TIME_HI*APB_DATA_W+:APB_DATA_W] = host_val_tx_time_hi;
+  assign host_apb_read_image[READ_TRK_ALPHA*APB_DATA_W+:APB_DATA_W] = host_val_trk_alpha;
+  assign host_apb_read_image[READ_TRK_BETA*APB_DATA_W+:APB_DATA_W] = host_val_trk_beta;
+  assign host_apb_read_image[READ_TRK_DT_LIMIT*APB_DATA_W+:APB_DATA_W] = cfg_trk_dt_limit;
+  assign host_apb_read_image[READ_PRES_TIME_LO*APB_DATA_W+:APB_DATA_W] = host_reg_pres_time_lo;
+  assign host_apb_read_image[READ_PRES_TIME_HI*APB_DATA_W+:APB_DATA_W] = host_val_pres_time_hi;
+  assign host_apb_read_image[READ_RNG_CMD*APB_DATA_W+:APB_DATA_W] = host_val_rng_cmd;
+  assign host_apb_read_image[READ_RNG_RX1*APB_DATA_W+:APB_DATA_W] = host_reg_rng_rx1;
+  assign host_apb_read_image[READ_RNG_TX2*APB_DATA_W+:APB_DATA_W] = host_reg_rng_tx2;
+  assign host_apb_read_image[READ_RNG_RX3*APB_DATA_W+:APB_DATA_W] = host_reg_rng_rx3;
+  assign host_apb_read_image[READ_RNG_HI*APB_DATA_W+:APB_DATA_W] = host_val_rng_hi;
+  assign host_apb_read_image[READ_FIFO_STATUS*APB_DATA_W+:APB_DATA_W] = host_val_fifo_status;
+  assign host_apb_read_image[READ_FIFO_DATA0*APB_DATA_W+:APB_DATA_W] = host_fifo_head[0*APB_DATA_W+:APB_DATA_W];
+  assign host_apb_read_image[READ_FIFO_DATA1*APB_DATA_W+:APB_DATA_W] = host_fifo_head[1*APB_DATA_W+:APB_DATA_W];
+  assign host_apb_read_image[READ_FIFO_DATA2*APB_DATA_W+:APB_DATA_W] = host_fifo_head[2*APB_DATA_W+:APB_DATA_W];
+  assign host_apb_read_image[READ_FIFO_DATA3*APB_DATA_W+:APB_DATA_W] = host_fifo_head[3*APB_DATA_W+:APB_DATA_W];
+  assign host_apb_read_image[READ_RX_PEAK*APB_DATA_W+:APB_DATA_W] = host_val_rx_peak;
+  assign host_apb_read_image[READ_RX_CFO*APB_DATA_W+:APB_DATA_W] = host_val_rx_cfo;
+  assign host_apb_read_image[READ_CODE*APB_DATA_W+:CODE_WORDS*APB_DATA_W] = host_code;
+
+  // read mux
+  always @(*) begin : read_mux
+    integer source;
+    prdata = {APB_DATA_W{1'b0}};
+    for (source = 0; source < READ_SOURCES; source = source + 1) begin
+      prdata = prdata |
+          ({APB_DATA_W{host_apb_read[source]}} & host_apb_read_image[source*APB_DATA_W+:APB_DATA_W]);
+    end
   end
 
   // response
   assign host_code_guard = cfg_rx_enable | acq_busy | fft_busy | fpd_busy | host_rdo_active |
       fft_spectrum_busy | tsu_tx_pending | tsu_tx_active;
-  assign host_apb_error = ~host_apb_mapped | (host_apb_write & host_apb_read_only) |
-      (host_apb_write & host_code_guard & (host_apb_code_hit | host_apb_hit_code_commit));
+
+  // The busy flags of the other units come late, and some are not registered
+  // at their source, so the guard meets only flags decoded in the setup phase.
+  assign host_apb_error = host_apb_refused | (host_apb_guarded & host_code_guard);
   assign host_cmd_taken = host_cmd_valid & rng_cmd_ready;
   assign pready = (host_apb_write & host_apb_command_hit) ? host_cmd_taken : host_apb_live;
   assign pslverr = host_apb_access & pready & host_apb_error;
   assign host_apb_commit = host_apb_access & pready & ~host_apb_error;
   assign host_apb_commit_write = host_apb_commit & host_apb_write;
-  assign host_apb_commit_read = host_apb_commit & ~host_apb_write;
+  assign host_apb_commit_read = host_apb_access & pready & ~host_apb_refused & ~host_apb_write;
+
+  // Only code words and CODE_COMMIT are guarded, so every other register
+  // takes a write enable without the busy flags, which arrive late.
+  assign host_apb_update = host_apb_access & pready & ~host_apb_refused & host_apb_write;
 
   // register images
   assign host_val_config_info = {INFO_FIFO_DEPTH, INFO_ACC_WIDTH, INFO_CTRL_COUNT, INFO_LOG2N};
@@ -669,7 +766,6 @@ module sfu_host_apb #(
     {(APB_DATA_W - RX_PEAK_INDEX_LSB - $clog2(FFT_N)) {1'b0}}, fpd_peak_index, fpd_peak_mag
   };
   assign host_val_rx_cfo = {{(32 - NCO_W) {fe_nco_word[NCO_W-1]}}, fe_nco_word};
-  assign host_val_code = host_code[host_apb_code_index*APB_DATA_W+:APB_DATA_W];
 
   // byte-strobe merges
   // Every register merges the strobed bytes with its own image, which is
@@ -738,7 +834,7 @@ module sfu_host_apb #(
       host_reg_rng_tx2 <= {APB_DATA_W{1'b0}};
       host_reg_rng_rx3 <= {APB_DATA_W{1'b0}};
       host_reg_rng_hi <= {RNG_HI_W{1'b0}};
-    end else if (host_apb_commit_write) begin
+    end else if (host_apb_update) begin
       if (host_apb_hit_ctrl) begin
         host_reg_ctrl <= host_merged_ctrl[CTRL_W-1:0];
       end
@@ -866,17 +962,17 @@ module sfu_host_apb #(
       host_tx_tag <= {TAG_W{1'b0}};
       host_reg_time_snap_hi <= {TIME_HI_W{1'b0}};
     end else begin
-      host_rx_reset <= host_apb_commit_write & host_apb_hit_soft_reset & host_apb_wdata[SRST_RX_BIT];
-      host_tx_abort <= host_apb_commit_write & host_apb_hit_soft_reset & host_apb_wdata[SRST_TX_ABORT_BIT];
-      host_fifo_flush <= host_apb_commit_write & host_apb_hit_soft_reset &
+      host_rx_reset <= host_apb_update & host_apb_hit_soft_reset & host_apb_wdata[SRST_RX_BIT];
+      host_tx_abort <= host_apb_update & host_apb_hit_soft_reset & host_apb_wdata[SRST_TX_ABORT_BIT];
+      host_fifo_flush <= host_apb_update & host_apb_hit_soft_reset &
           host_apb_wdata[SRST_FIFO_FLUSH_BIT];
-      host_trk_clear <= {CTRL_COUNT{host_apb_commit_write & host_apb_hit_soft_reset}} &
+      host_trk_clear <= {CTRL_COUNT{host_apb_update & host_apb_hit_soft_reset}} &
           host_apb_wdata[SRST_TRK_CLEAR_LSB+:CTRL_COUNT];
       host_code_commit <= host_apb_commit_write & host_apb_hit_code_commit;
-      host_tb_load <= host_apb_commit_write & host_apb_hit_time_load;
-      host_rx_tag_load <= host_apb_commit_write & host_apb_hit_rx_tag;
-      host_tx_req <= host_apb_commit_write & host_apb_hit_tx_req;
-      if (host_apb_commit_write && host_apb_hit_tx_req) begin
+      host_tb_load <= host_apb_update & host_apb_hit_time_load;
+      host_rx_tag_load <= host_apb_update & host_apb_hit_rx_tag;
+      host_tx_req <= host_apb_update & host_apb_hit_tx_req;
+      if (host_apb_update && host_apb_hit_tx_req) begin
         host_tx_symbols <= host_apb_wdata[TX_REQ_SYMBOLS_LSB+:TX_REQ_SYMBOLS_W];
         host_tx_tag <= host_apb_wdata[TX_REQ_TAG_LSB+:TX_REQ_TAG_W];
       end
@@ -937,7 +1033,7 @@ module sfu_host_apb #(
     host_fifo_accept_tx,
     host_fifo_accept_rx
   };
-  assign host_irq_clear = {IRQ_W{host_apb_commit_write & host_apb_hit_irq_status}} &
+  assign host_irq_clear = {IRQ_W{host_apb_update & host_apb_hit_irq_status}} &
       host_apb_wdata[IRQ_W-1:0] & host_apb_mask[IRQ_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
@@ -955,7 +1051,7 @@ module sfu_host_apb #(
   // FIFO window
   // a FIFO_DATA3 read never waits or fails, so the pop skips the error decode
   assign host_fifo_pop = host_apb_access & ~host_apb_write & host_apb_live & host_apb_hit_fifo_data3;
-  assign host_fifo_overflow_clear = host_apb_commit_write & host_apb_hit_fifo_status &
+  assign host_fifo_overflow_clear = host_apb_update & host_apb_hit_fifo_status &
       host_apb_wdata[FIFO_STATUS_OVERFLOW_BIT] & host_apb_strobe[FIFO_STATUS_OVERFLOW_BIT/8];
 
 endmodule

@@ -54,10 +54,10 @@ module sfu_host_fifo #(
   input wire host_fifo_flush;
   input wire host_fifo_overflow_clear;
 
-  output wire [ENTRY_W-1:0] host_fifo_head;
+  output reg [ENTRY_W-1:0] host_fifo_head;
   output wire [FIFO_STATUS_LEVEL_W-1:0] host_fifo_level;
-  output wire host_fifo_empty;
-  output wire host_fifo_full;
+  output reg host_fifo_empty;
+  output reg host_fifo_full;
   output reg host_fifo_overflow;
 
   output wire host_fifo_accept_rx;
@@ -84,14 +84,17 @@ module sfu_host_fifo #(
   localparam CASE_FLUSH = 2;
 
   wire host_fifo_pop_taken;
-  wire [LEVEL_W-1:0] host_fifo_kept;
   wire [SUM_W-1:0] host_fifo_free_hold;
   wire [SUM_W-1:0] host_fifo_free_pop;
-  wire [1:0] host_fifo_ahead_tx;
-  wire [1:0] host_fifo_ahead_trk;
   wire [1:0] host_fifo_accepted;
-  wire [PTR_W-1:0] host_fifo_slot_tx;
-  wire [PTR_W-1:0] host_fifo_slot_trk;
+  wire [PTR_W-1:0] host_fifo_wr_plus1;
+  wire [PTR_W-1:0] host_fifo_wr_plus2;
+  wire [PTR_W-1:0] host_fifo_rd_plus1;
+  wire [FIFO_DEPTH-1:0] host_fifo_at_wr0;
+  wire [FIFO_DEPTH-1:0] host_fifo_at_wr1;
+  wire [FIFO_DEPTH-1:0] host_fifo_at_wr2;
+  wire host_fifo_ahead_one;
+  wire host_fifo_ahead_two;
   wire [FIFO_DEPTH-1:0] host_fifo_source_rx;
   wire [FIFO_DEPTH-1:0] host_fifo_source_tx;
   wire [FIFO_DEPTH-1:0] host_fifo_source_trk;
@@ -99,6 +102,15 @@ module sfu_host_fifo #(
   wire [CASES-1:0] host_fifo_case_accept_tx;
   wire [CASES-1:0] host_fifo_case_accept_trk;
   wire [CASES*FIFO_DEPTH-1:0] host_fifo_case_write;
+  wire [CASES*LEVEL_W-1:0] host_fifo_case_count;
+  wire [CASES-1:0] host_fifo_case_empty;
+  wire [CASES-1:0] host_fifo_case_full;
+  wire [LEVEL_W-1:0] host_fifo_count_next;
+  wire host_fifo_any_push;
+  wire [ENTRY_W-1:0] host_fifo_fill;
+  wire [ENTRY_W-1:0] host_fifo_head_hold;
+  wire [ENTRY_W-1:0] host_fifo_head_pop;
+  wire [ENTRY_W-1:0] host_fifo_head_next;
   wire [FIFO_DEPTH-1:0] host_fifo_write;
   wire host_fifo_extra_rx;
   wire host_fifo_extra_tx;
@@ -127,18 +139,28 @@ module sfu_host_fifo #(
   // wr_ptr + k whatever the pop and the flush do. Those two only decide how
   // many of the pushes are taken, and pick the slot write enables last from
   // three versions worked out on registered state.
-  assign host_fifo_ahead_tx  = {1'b0, host_fifo_push_rx};
-  assign host_fifo_ahead_trk = {1'b0, host_fifo_push_rx} + {1'b0, host_fifo_push_tx};
-  assign host_fifo_slot_tx   = ptr_add(host_fifo_wr_ptr, host_fifo_ahead_tx);
-  assign host_fifo_slot_trk  = ptr_add(host_fifo_wr_ptr, host_fifo_ahead_trk);
+  assign host_fifo_wr_plus1  = ptr_add(host_fifo_wr_ptr, 2'd1);
+  assign host_fifo_wr_plus2  = ptr_add(host_fifo_wr_ptr, 2'd2);
+
+  // The pushes arrive late from the producers' registers, so the slot and
+  // free-space compares are done on the pointers alone and the pushes only
+  // pick among them.
+  assign host_fifo_ahead_one = host_fifo_push_rx ^ host_fifo_push_tx;
+  assign host_fifo_ahead_two = host_fifo_push_rx & host_fifo_push_tx;
 
   // source of each slot
   genvar slot;
   generate
     for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_source
-      assign host_fifo_source_rx[slot]  = host_fifo_push_rx && (host_fifo_wr_ptr == slot);
-      assign host_fifo_source_tx[slot]  = host_fifo_push_tx && (host_fifo_slot_tx == slot);
-      assign host_fifo_source_trk[slot] = host_fifo_push_trk && (host_fifo_slot_trk == slot);
+      assign host_fifo_at_wr0[slot] = (host_fifo_wr_ptr == slot);
+      assign host_fifo_at_wr1[slot] = (host_fifo_wr_plus1 == slot);
+      assign host_fifo_at_wr2[slot] = (host_fifo_wr_plus2 == slot);
+      assign host_fifo_source_rx[slot] = host_fifo_push_rx & host_fifo_at_wr0[slot];
+      assign host_fifo_source_tx[slot] = host_fifo_push_tx &
+          (host_fifo_push_rx ? host_fifo_at_wr1[slot] : host_fifo_at_wr0[slot]);
+      assign host_fifo_source_trk[slot] = host_fifo_push_trk &
+          (host_fifo_ahead_two ? host_fifo_at_wr2[slot] :
+           host_fifo_ahead_one ? host_fifo_at_wr1[slot] : host_fifo_at_wr0[slot]);
     end
   endgenerate
 
@@ -150,22 +172,34 @@ module sfu_host_fifo #(
   generate
     for (acceptance = 0; acceptance < CASES; acceptance = acceptance + 1) begin : g_case
       wire [SUM_W-1:0] free;
+      wire [LEVEL_W-1:0] base;
+      wire room_one;
+      wire room_two;
+      wire room_three;
       wire accept_rx;
       wire accept_tx;
       wire accept_trk;
+      wire [LEVEL_W-1:0] count;
 
       if (acceptance == CASE_HOLD) begin : g_hold
         assign free = host_fifo_free_hold;
+        assign base = host_fifo_count;
       end else if (acceptance == CASE_POP) begin : g_pop
         assign free = host_fifo_free_pop;
+        assign base = host_fifo_count - {{(LEVEL_W - 1) {1'b0}}, ~host_fifo_empty};
       end else begin : g_flush
         assign free = DEPTH;
+        assign base = {LEVEL_W{1'b0}};
       end
 
       // acceptance in producer order
-      assign accept_rx = host_fifo_push_rx & (free != {SUM_W{1'b0}});
-      assign accept_tx = host_fifo_push_tx & (free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_tx});
-      assign accept_trk = host_fifo_push_trk & (free > {{(SUM_W - 2) {1'b0}}, host_fifo_ahead_trk});
+      assign room_one = (free != {SUM_W{1'b0}});
+      assign room_two = (free > {{(SUM_W - 1) {1'b0}}, 1'b1});
+      assign room_three = (free > {{(SUM_W - 2) {1'b0}}, 2'd2});
+      assign accept_rx = host_fifo_push_rx & room_one;
+      assign accept_tx = host_fifo_push_tx & (host_fifo_push_rx ? room_two : room_one);
+      assign accept_trk = host_fifo_push_trk &
+          (host_fifo_ahead_two ? room_three : host_fifo_ahead_one ? room_two : room_one);
       assign host_fifo_case_accept_rx[acceptance] = accept_rx;
       assign host_fifo_case_accept_tx[acceptance] = accept_tx;
       assign host_fifo_case_accept_trk[acceptance] = accept_trk;
@@ -174,6 +208,13 @@ module sfu_host_fifo #(
           (host_fifo_source_rx & {FIFO_DEPTH{accept_rx}}) |
           (host_fifo_source_tx & {FIFO_DEPTH{accept_tx}}) |
           (host_fifo_source_trk & {FIFO_DEPTH{accept_trk}});
+
+      // level and flags after this case
+      assign count = base + {{(LEVEL_W - 1) {1'b0}}, accept_rx} +
+          {{(LEVEL_W - 1) {1'b0}}, accept_tx} + {{(LEVEL_W - 1) {1'b0}}, accept_trk};
+      assign host_fifo_case_count[acceptance*LEVEL_W+:LEVEL_W] = count;
+      assign host_fifo_case_empty[acceptance] = (count == {LEVEL_W{1'b0}});
+      assign host_fifo_case_full[acceptance] = ({1'b0, count} == DEPTH);
     end
   endgenerate
 
@@ -189,8 +230,10 @@ module sfu_host_fifo #(
       host_fifo_case_write[CASE_FLUSH*FIFO_DEPTH+:FIFO_DEPTH] :
       host_fifo_case_write[CASE_HOLD*FIFO_DEPTH+:FIFO_DEPTH];
 
-  assign host_fifo_kept = host_fifo_flush ? {LEVEL_W{1'b0}} :
-      (host_fifo_count - {{(LEVEL_W - 1) {1'b0}}, host_fifo_pop_taken});
+  assign host_fifo_count_next = host_fifo_flush ?
+      host_fifo_case_count[CASE_FLUSH*LEVEL_W+:LEVEL_W] : host_fifo_pop ?
+      host_fifo_case_count[CASE_POP*LEVEL_W+:LEVEL_W] :
+      host_fifo_case_count[CASE_HOLD*LEVEL_W+:LEVEL_W];
   assign host_fifo_drop = (host_fifo_push_rx & ~host_fifo_accept_rx) |
       (host_fifo_push_tx & ~host_fifo_accept_tx) | (host_fifo_push_trk & ~host_fifo_accept_trk);
   assign host_fifo_accepted = {1'b0, host_fifo_accept_rx} + {1'b0, host_fifo_accept_tx} +
@@ -201,17 +244,23 @@ module sfu_host_fifo #(
       host_fifo_rd_ptr, {1'b0, host_fifo_pop_taken}
   );
 
-  // pointers and level
+  // pointers, level and flags
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_fifo_rd_ptr <= {PTR_W{1'b0}};
       host_fifo_wr_ptr <= {PTR_W{1'b0}};
       host_fifo_count <= {LEVEL_W{1'b0}};
+      host_fifo_empty <= 1'b1;
+      host_fifo_full <= 1'b0;
       host_fifo_overflow <= 1'b0;
     end else begin
       host_fifo_rd_ptr <= host_fifo_rd_next;
       host_fifo_wr_ptr <= host_fifo_wr_next;
-      host_fifo_count <= host_fifo_kept + {{(LEVEL_W - 2) {1'b0}}, host_fifo_accepted};
+      host_fifo_count <= host_fifo_count_next;
+      host_fifo_empty <= host_fifo_flush ? host_fifo_case_empty[CASE_FLUSH] :
+          host_fifo_pop ? host_fifo_case_empty[CASE_POP] : host_fifo_case_empty[CASE_HOLD];
+      host_fifo_full <= host_fifo_flush ? host_fifo_case_full[CASE_FLUSH] :
+          host_fifo_pop ? host_fifo_case_full[CASE_POP] : host_fifo_case_full[CASE_HOLD];
       host_fifo_overflow <= (host_fifo_overflow & ~host_fifo_overflow_clear & ~host_fifo_flush) |
           host_fifo_drop;
     end
@@ -261,10 +310,30 @@ module sfu_host_fifo #(
     end
   endgenerate
 
-  // head and level
-  assign host_fifo_empty = (host_fifo_count == {LEVEL_W{1'b0}});
-  assign host_fifo_full  = ({1'b0, host_fifo_count} == DEPTH);
-  assign host_fifo_head  = host_fifo_empty ? {ENTRY_W{1'b0}} : host_fifo_mem[host_fifo_rd_ptr];
+  // head register
+  // The head is kept in its own register, so FIFO_DATA0 to FIFO_DATA3 reach
+  // prdata without the pointer mux. It reads as zero while the FIFO is empty.
+  // A pop takes the entry after the head, or the first push when the popped
+  // entry was the last one. That entry is never one stored late, because
+  // APB pops at most every second cycle.
+  assign host_fifo_rd_plus1 = ptr_add(host_fifo_rd_ptr, 2'd1);
+  assign host_fifo_any_push = host_fifo_push_rx | host_fifo_push_tx | host_fifo_push_trk;
+  assign host_fifo_fill = ~host_fifo_any_push ? {ENTRY_W{1'b0}} : host_fifo_push_rx ?
+      host_fifo_entry_rx : host_fifo_push_tx ? host_fifo_entry_tx : host_fifo_entry_trk;
+  assign host_fifo_head_hold = host_fifo_empty ? host_fifo_fill : host_fifo_head;
+  assign host_fifo_head_pop = (host_fifo_count > {{(LEVEL_W - 1) {1'b0}}, 1'b1}) ?
+      host_fifo_mem[host_fifo_rd_plus1] : host_fifo_fill;
+  assign host_fifo_head_next = host_fifo_flush ? host_fifo_fill : host_fifo_pop ?
+      host_fifo_head_pop : host_fifo_head_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_fifo_head <= {ENTRY_W{1'b0}};
+    end else begin
+      host_fifo_head <= host_fifo_head_next;
+    end
+  end
+
   assign host_fifo_level = {{(FIFO_STATUS_LEVEL_W - LEVEL_W) {1'b0}}, host_fifo_count};
 
 endmodule
