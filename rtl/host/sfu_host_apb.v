@@ -357,6 +357,11 @@ module sfu_host_apb #(
   reg [RNG_HI_W-1:0] host_reg_rng_hi;
   reg host_reg_spectrum_busy;
 
+  // The front end spreads cfg_dc_shift and cfg_gain over a large fan-out, so
+  // reads take a copy of their own to stay off that buffer tree.
+  reg [DC_SHIFT_W-1:0] host_reg_dc_shift_copy;
+  reg [GAIN_W-1:0] host_reg_gain_copy;
+
   // register images as read
   wire [APB_DATA_W-1:0] host_val_config_info;
   wire [APB_DATA_W-1:0] host_val_ctrl;
@@ -740,7 +745,7 @@ module sfu_host_apb #(
   };
   assign host_val_irq_status = {{(32 - IRQ_W) {1'b0}}, host_reg_irq_status};
   assign host_val_irq_enable = {{(32 - IRQ_W) {1'b0}}, host_reg_irq_enable};
-  assign host_val_fe_cfg = {16'd0, cfg_gain, 4'd0, cfg_dc_shift};
+  assign host_val_fe_cfg = {16'd0, host_reg_gain_copy, 4'd0, host_reg_dc_shift_copy};
   assign host_val_acq_cfg0 = {cfg_drift_ratio, cfg_cfo_symbols, cfg_det_symbols, cfg_det_factor};
   assign host_val_acq_cfg1 = {5'd0, cfg_min_acc, 5'd0, cfg_acc_symbols};
   assign host_val_acq_cfg2 = {{(16 - INDEX_W) {1'b0}}, cfg_guard, 8'd0, cfg_marker_frac};
@@ -803,6 +808,8 @@ module sfu_host_apb #(
       host_reg_irq_enable <= {IRQ_W{1'b0}};
       cfg_dc_shift <= FE_DC_SHIFT_RESET;
       cfg_gain <= FE_GAIN_RESET;
+      host_reg_dc_shift_copy <= FE_DC_SHIFT_RESET;
+      host_reg_gain_copy <= FE_GAIN_RESET;
       cfg_det_factor <= DET_FACTOR_RESET;
       cfg_det_symbols <= DET_SYMBOLS_RESET;
       cfg_cfo_symbols <= CFO_SYMBOLS_RESET;
@@ -844,6 +851,8 @@ module sfu_host_apb #(
       if (host_apb_hit_fe_cfg) begin
         cfg_dc_shift <= host_merged_fe_cfg[FE_CFG_DC_SHIFT_LSB+:FE_CFG_DC_SHIFT_W];
         cfg_gain <= host_merged_fe_cfg[FE_CFG_GAIN_LSB+:FE_CFG_GAIN_W];
+        host_reg_dc_shift_copy <= host_merged_fe_cfg[FE_CFG_DC_SHIFT_LSB+:FE_CFG_DC_SHIFT_W];
+        host_reg_gain_copy <= host_merged_fe_cfg[FE_CFG_GAIN_LSB+:FE_CFG_GAIN_W];
       end
       if (host_apb_hit_acq_cfg0) begin
         cfg_det_factor  <= host_merged_acq_cfg0[ACQ_CFG0_DET_FACTOR_LSB+:ACQ_CFG0_DET_FACTOR_W];

@@ -30,6 +30,8 @@ module sfu_host_checker #(
     input logic [7:0] host_fifo_level,
     input logic host_fifo_empty,
     input logic host_fifo_full,
+    input logic [127:0] host_fifo_head,
+    input logic [127:0] host_fifo_stored_head,
 
     input logic host_readout_busy,
     input logic host_cir_rd_en,
@@ -112,6 +114,13 @@ module sfu_host_checker #(
       (host_fifo_empty == (host_fifo_level == 0)) && (host_fifo_full == (host_fifo_level == FIFO_DEPTH)))
   else $error("host: FIFO flags disagree with its level");
 
+  // The head register must match the slot under the read pointer. At depth 1
+  // that slot is written a cycle late after a pop, so the check is skipped.
+  a_fifo_head :
+  assert property (@(posedge clk) disable iff (!rst_n || FIFO_DEPTH < 2)
+      host_fifo_head == (host_fifo_empty ? 128'd0 : host_fifo_stored_head))
+  else $error("host: FIFO head register differs from the stored head");
+
   // memory reads only while the readout holds the memory
   a_read_needs_busy :
   assert property (@(posedge clk) disable iff (!rst_n) host_cir_rd_en |-> host_readout_busy)
@@ -155,6 +164,8 @@ bind sfu_host sfu_host_checker #(
     .host_fifo_level(host_fifo_level),
     .host_fifo_empty(host_fifo_empty),
     .host_fifo_full(host_fifo_full),
+    .host_fifo_head(host_fifo_head),
+    .host_fifo_stored_head(u_fifo.host_fifo_mem[u_fifo.host_fifo_rd_ptr]),
     .host_readout_busy(host_readout_busy),
     .host_cir_rd_en(host_cir_rd_en),
     .fft_mem_request(fft_mem_request),
