@@ -35,13 +35,14 @@ completes in cycle C drives ``cfg_rx_enable`` from cycle C + 1.
 
 The unit registers ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` at every
 clock edge, together with the address decode of the setup phase (the
-register hit flags, the mapped and read-only flags and the code window).
+register hit flags, the error flags and the code window).
 APB holds these signals from the setup phase to the end of the access
 phase, so in every access cycle the registered copies are the transfer's
 own, and only ``psel`` and ``penable`` are used straight from the ports.
 This keeps the address decode and the merge of the write data off the
 input paths, which had come within 200 ps of the clock in synthesis. It
-adds no wait state.
+adds no wait state. The command registers are the exception, described
+below, because they load from the setup phase on.
 
 The read side works the same way. The setup phase also registers a one-hot
 read select with one bit per readable register and one per code word, and
@@ -50,14 +51,20 @@ register values. No address, counter, adder or compare lies between a
 register and ``prdata``, because the output port leaves only part of the
 cycle. The FIFO window reads registers too: the FIFO keeps its head entry
 and its empty and full flags in registers of their own (see below).
+``FE_CFG`` is read from a copy of ``cfg_dc_shift`` and ``cfg_gain``,
+because the front end spreads those two over a large buffer tree.
 
-The busy flags behind the code guard arrive late from the other units, and
-some of them are not registered there. Only ``pslverr``, ``STATUS`` and the
-writes of the code words and ``CODE_COMMIT`` depend on them. Every other
-register is written with an enable that leaves the guard out, and the error
-flags of the setup phase (unmapped, read-only, guarded) are registered, so
-the guard meets them in the last gate or two. The command registers are the exception, described
-below, because they load from the setup phase on.
+The ``STATUS`` bits of the other units are read in the access cycle like
+every register, and some of them are not registers at their source.
+``tsu_tx_active`` and ``tsu_tx_pending`` come from the transmit time
+compare in the TSU, and they also feed the code guard. Only ``pslverr``,
+``STATUS`` and the writes of the code words and ``CODE_COMMIT`` depend on
+these flags. Every other register is written with an enable that leaves the
+guard out, and the error flags of the setup phase (unmapped, read-only,
+guarded) are registered, so the guard meets them in the last gate or two.
+Even so, ``prdata`` bits 8, 9 and 11 and ``pslverr`` keep the least margin
+of the host outputs, and they cannot be registered in the host without
+reading one cycle late.
 
 A write with some strobes low keeps the other bytes of the register. Every
 register merges the write data with its own value, the one a read of its
