@@ -187,8 +187,11 @@ kept off the data path. The accepted results are always the first ones in
 producer order, so the k-th pushing producer goes to slot W + k (W being
 the write pointer) whatever the pop and the flush do. The FIFO works out
 the acceptance for no pop, a pop and a flush from its registered state, and
-the pop and the flush pick one of the three last. The slot write enables
-take only the flush, which is registered. A pop can let in at most one
+the pop and the flush pick one of the three last. A slot takes the first,
+second or third pushed result by its place after W, which is known from
+registers, so the pushes reach the slots only through two shared entry
+muxes and the write enables. The slot write enables take only the flush,
+which is registered. A pop can let in at most one
 more result, always into the slot of the head that it removes, and that
 entry is written into its slot one cycle later from a register. It is then
 the newest entry, so it is never read in that cycle.
@@ -201,7 +204,11 @@ of them last, as for the acceptance. After a pop the head register loads the
 entry behind the head, or the first result pushed in that cycle if the
 popped entry was the last one. The head reads as zero while the FIFO is
 empty. The slot behind the head is never the one written late, because APB
-needs a setup cycle between two pops.
+needs a setup cycle between two pops. The next head is built twice, for
+a pop and for no pop, each as an AND-OR of the first pushed result (which
+the slots share), the slot behind the head and the head itself. The pop,
+which comes from ``psel`` late in the cycle, then only picks between the
+two.
 
 The flush is the pulse in cycle C + 1 after the ``SOFT_RESET`` write. It
 empties the FIFO and clears the overflow flag, and the results pushed in

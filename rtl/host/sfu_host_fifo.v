@@ -95,9 +95,8 @@ module sfu_host_fifo #(
   wire [FIFO_DEPTH-1:0] host_fifo_at_wr2;
   wire host_fifo_ahead_one;
   wire host_fifo_ahead_two;
-  wire [FIFO_DEPTH-1:0] host_fifo_source_rx;
-  wire [FIFO_DEPTH-1:0] host_fifo_source_tx;
-  wire [FIFO_DEPTH-1:0] host_fifo_source_trk;
+  wire [ENTRY_W-1:0] host_fifo_first_entry;
+  wire [ENTRY_W-1:0] host_fifo_second_entry;
   wire [CASES-1:0] host_fifo_case_accept_rx;
   wire [CASES-1:0] host_fifo_case_accept_tx;
   wire [CASES-1:0] host_fifo_case_accept_trk;
@@ -106,11 +105,14 @@ module sfu_host_fifo #(
   wire [CASES-1:0] host_fifo_case_empty;
   wire [CASES-1:0] host_fifo_case_full;
   wire [LEVEL_W-1:0] host_fifo_count_next;
-  wire host_fifo_any_push;
+  wire host_fifo_several;
   wire [ENTRY_W-1:0] host_fifo_fill;
-  wire [ENTRY_W-1:0] host_fifo_head_hold;
+  wire host_fifo_pop_push;
+  wire host_fifo_pop_next;
+  wire host_fifo_hold_push;
+  wire host_fifo_hold_keep;
   wire [ENTRY_W-1:0] host_fifo_head_pop;
-  wire [ENTRY_W-1:0] host_fifo_head_next;
+  wire [ENTRY_W-1:0] host_fifo_head_hold;
   wire [FIFO_DEPTH-1:0] host_fifo_write;
   wire host_fifo_extra_rx;
   wire host_fifo_extra_tx;
@@ -148,25 +150,24 @@ module sfu_host_fifo #(
   assign host_fifo_ahead_one = host_fifo_push_rx ^ host_fifo_push_tx;
   assign host_fifo_ahead_two = host_fifo_push_rx & host_fifo_push_tx;
 
-  // source of each slot
+  // slots after the write pointer
   genvar slot;
   generate
-    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_source
+    for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_rank
       assign host_fifo_at_wr0[slot] = (host_fifo_wr_ptr == slot);
       assign host_fifo_at_wr1[slot] = (host_fifo_wr_plus1 == slot);
       assign host_fifo_at_wr2[slot] = (host_fifo_wr_plus2 == slot);
-      assign host_fifo_source_rx[slot] = host_fifo_push_rx & host_fifo_at_wr0[slot];
-      assign host_fifo_source_tx[slot] = host_fifo_push_tx &
-          (host_fifo_push_rx ? host_fifo_at_wr1[slot] : host_fifo_at_wr0[slot]);
-      assign host_fifo_source_trk[slot] = host_fifo_push_trk &
-          (host_fifo_ahead_two ? host_fifo_at_wr2[slot] :
-           host_fifo_ahead_one ? host_fifo_at_wr1[slot] : host_fifo_at_wr0[slot]);
     end
   endgenerate
 
+  // entries in pushing order
+  assign host_fifo_first_entry = host_fifo_push_rx ? host_fifo_entry_rx :
+      host_fifo_push_tx ? host_fifo_entry_tx : host_fifo_entry_trk;
+  assign host_fifo_second_entry = host_fifo_ahead_two ? host_fifo_entry_tx : host_fifo_entry_trk;
+
   // free slots without a pop, with one and after a flush
   assign host_fifo_free_hold = DEPTH - {1'b0, host_fifo_count};
-  assign host_fifo_free_pop  = host_fifo_free_hold + {{(SUM_W - 1) {1'b0}}, ~host_fifo_empty};
+  assign host_fifo_free_pop = host_fifo_free_hold + {{(SUM_W - 1) {1'b0}}, ~host_fifo_empty};
 
   genvar acceptance;
   generate
@@ -204,10 +205,13 @@ module sfu_host_fifo #(
       assign host_fifo_case_accept_tx[acceptance] = accept_tx;
       assign host_fifo_case_accept_trk[acceptance] = accept_trk;
 
+      // the accepted results are a prefix in pushing order, so their count
+      // alone says which slots are written
       assign host_fifo_case_write[acceptance*FIFO_DEPTH+:FIFO_DEPTH] =
-          (host_fifo_source_rx & {FIFO_DEPTH{accept_rx}}) |
-          (host_fifo_source_tx & {FIFO_DEPTH{accept_tx}}) |
-          (host_fifo_source_trk & {FIFO_DEPTH{accept_trk}});
+          (host_fifo_at_wr0 & {FIFO_DEPTH{accept_rx | accept_tx | accept_trk}}) |
+          (host_fifo_at_wr1 & {FIFO_DEPTH{(accept_rx & accept_tx) | (accept_rx & accept_trk) |
+          (accept_tx & accept_trk)}}) |
+          (host_fifo_at_wr2 & {FIFO_DEPTH{accept_rx & accept_tx & accept_trk}});
 
       // level and flags after this case
       assign count = base + {{(LEVEL_W - 1) {1'b0}}, accept_rx} +
@@ -292,14 +296,17 @@ module sfu_host_fifo #(
   end
 
   // entry storage, data only
+  // A slot picks its entry by its place after the write pointer, which is
+  // known from registers, so the pushes reach the slots only through the
+  // two shared entry muxes and the write enables.
   generate
     for (slot = 0; slot < FIFO_DEPTH; slot = slot + 1) begin : g_slot
       always @(posedge clk) begin
         if (host_fifo_write[slot]) begin
-          if (host_fifo_source_rx[slot]) begin
-            host_fifo_mem[slot] <= host_fifo_entry_rx;
-          end else if (host_fifo_source_tx[slot]) begin
-            host_fifo_mem[slot] <= host_fifo_entry_tx;
+          if (host_fifo_at_wr0[slot]) begin
+            host_fifo_mem[slot] <= host_fifo_first_entry;
+          end else if (host_fifo_at_wr1[slot]) begin
+            host_fifo_mem[slot] <= host_fifo_second_entry;
           end else begin
             host_fifo_mem[slot] <= host_fifo_entry_trk;
           end
@@ -317,20 +324,28 @@ module sfu_host_fifo #(
   // entry was the last one. That entry is never one stored late, because
   // APB pops at most every second cycle.
   assign host_fifo_rd_plus1 = ptr_add(host_fifo_rd_ptr, 2'd1);
-  assign host_fifo_any_push = host_fifo_push_rx | host_fifo_push_tx | host_fifo_push_trk;
-  assign host_fifo_fill = ~host_fifo_any_push ? {ENTRY_W{1'b0}} : host_fifo_push_rx ?
-      host_fifo_entry_rx : host_fifo_push_tx ? host_fifo_entry_tx : host_fifo_entry_trk;
-  assign host_fifo_head_hold = host_fifo_empty ? host_fifo_fill : host_fifo_head;
-  assign host_fifo_head_pop = (host_fifo_count > {{(LEVEL_W - 1) {1'b0}}, 1'b1}) ?
-      host_fifo_mem[host_fifo_rd_plus1] : host_fifo_fill;
-  assign host_fifo_head_next = host_fifo_flush ? host_fifo_fill : host_fifo_pop ?
-      host_fifo_head_pop : host_fifo_head_hold;
+
+  // We build the head for a pop and for no pop from the first pushed entry,
+  // which the slots share, and let the pop pick between them last. The pop
+  // comes from psel late in the cycle and only drives that final mux.
+  assign host_fifo_several = (host_fifo_count > {{(LEVEL_W - 1) {1'b0}}, 1'b1});
+  assign host_fifo_fill = {ENTRY_W{host_fifo_push_rx | host_fifo_push_tx | host_fifo_push_trk}} &
+      host_fifo_first_entry;
+  assign host_fifo_pop_next = ~host_fifo_flush & host_fifo_several;
+  assign host_fifo_pop_push = ~host_fifo_pop_next;
+  assign host_fifo_hold_keep = ~host_fifo_flush & ~host_fifo_empty;
+  assign host_fifo_hold_push = ~host_fifo_hold_keep;
+
+  assign host_fifo_head_pop = ({ENTRY_W{host_fifo_pop_push}} & host_fifo_fill) |
+      ({ENTRY_W{host_fifo_pop_next}} & host_fifo_mem[host_fifo_rd_plus1]);
+  assign host_fifo_head_hold = ({ENTRY_W{host_fifo_hold_push}} & host_fifo_fill) |
+      ({ENTRY_W{host_fifo_hold_keep}} & host_fifo_head);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_fifo_head <= {ENTRY_W{1'b0}};
     end else begin
-      host_fifo_head <= host_fifo_head_next;
+      host_fifo_head <= host_fifo_pop ? host_fifo_head_pop : host_fifo_head_hold;
     end
   end
 
