@@ -35,7 +35,7 @@ completes in cycle C drives ``cfg_rx_enable`` from cycle C + 1.
 
 The unit registers ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` at every
 clock edge, together with the address decode of the setup phase (the
-register hit flags, the mapped and read-only flags and the code window).
+register hit flags, the error flags and the code window).
 APB holds these signals from the setup phase to the end of the access
 phase, so in every access cycle the registered copies are the transfer's
 own, and only ``psel`` and ``penable`` are used straight from the ports.
@@ -43,6 +43,28 @@ This keeps the address decode and the merge of the write data off the
 input paths, which had come within 200 ps of the clock in synthesis. It
 adds no wait state. The command registers are the exception, described
 below, because they load from the setup phase on.
+
+The read side works the same way. The setup phase also registers a one-hot
+read select with one bit per readable register and one per code word, and
+in the access phase ``prdata`` is a flat AND-OR of those bits with the
+register values. No address, counter, adder or compare lies between a
+register and ``prdata``, because the output port leaves only part of the
+cycle. The FIFO window reads registers too: the FIFO keeps its head entry
+and its empty and full flags in registers of their own (see below).
+``FE_CFG`` is read from a copy of ``cfg_dc_shift`` and ``cfg_gain``,
+because the front end spreads those two over a large buffer tree.
+
+The ``STATUS`` bits of the other units are read in the access cycle like
+every register, and some of them are not registers at their source.
+``tsu_tx_active`` and ``tsu_tx_pending`` come from the transmit time
+compare in the TSU, and they also feed the code guard. Only ``pslverr``,
+``STATUS`` and the writes of the code words and ``CODE_COMMIT`` depend on
+these flags. Every other register is written with an enable that leaves the
+guard out, and the error flags of the setup phase (unmapped, read-only,
+guarded) are registered, so the guard meets them in the last gate or two.
+Even so, ``prdata`` bits 8, 9 and 11 and ``pslverr`` keep the least margin
+of the host outputs, and they cannot be registered in the host without
+reading one cycle late.
 
 A write with some strobes low keeps the other bytes of the register. Every
 register merges the write data with its own value, the one a read of its
@@ -165,11 +187,28 @@ kept off the data path. The accepted results are always the first ones in
 producer order, so the k-th pushing producer goes to slot W + k (W being
 the write pointer) whatever the pop and the flush do. The FIFO works out
 the acceptance for no pop, a pop and a flush from its registered state, and
-the pop and the flush pick one of the three last. The slot write enables
-take only the flush, which is registered. A pop can let in at most one
+the pop and the flush pick one of the three last. A slot takes the first,
+second or third pushed result by its place after W, which is known from
+registers, so the pushes reach the slots only through two shared entry
+muxes and the write enables. The slot write enables take only the flush,
+which is registered. A pop can let in at most one
 more result, always into the slot of the head that it removes, and that
 entry is written into its slot one cycle later from a register. It is then
 the newest entry, so it is never read in that cycle.
+
+The head entry, the level and the empty and full flags are registers, so a
+read of ``FIFO_DATA0`` to ``FIFO_DATA3`` or ``FIFO_STATUS`` takes no pointer
+mux or compare on its way to ``prdata``. The FIFO works out the next level
+and flags for no pop, a pop and a flush, and the pop and the flush pick one
+of them last, as for the acceptance. After a pop the head register loads the
+entry behind the head, or the first result pushed in that cycle if the
+popped entry was the last one. The head reads as zero while the FIFO is
+empty. The slot behind the head is never the one written late, because APB
+needs a setup cycle between two pops. The next head is built twice, for
+a pop and for no pop, each as an AND-OR of the first pushed result (which
+the slots share), the slot behind the head and the head itself. The pop,
+which comes from ``psel`` late in the cycle, then only picks between the
+two.
 
 The flush is the pulse in cycle C + 1 after the ``SOFT_RESET`` write. It
 empties the FIFO and clears the overflow flag, and the results pushed in
