@@ -25,6 +25,18 @@ def read_table(path):
         return [dict(zip(header, line.rstrip("\n").split("\t"))) for line in handle if line.strip()]
 
 
+def apply_mutant(lines, row):
+    # Edits above a drawn line move it, so we take the matching line nearest
+    # to the recorded number.
+    recorded = int(row["line"]) - 1
+    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
+    if not matches:
+        return None
+    number = min(matches, key=lambda n: abs(n - recorded))
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    return lines[:number] + [indent + row["new"] + "\n"] + lines[number + 1:]
+
+
 def run_mutant(row, build, sim):
     root = os.path.join(build, row["id"])
     shutil.rmtree(root, ignore_errors=True)
@@ -32,16 +44,9 @@ def run_mutant(row, build, sim):
         shutil.copytree(folder, os.path.join(root, folder))
     path = os.path.join(root, row["file"])
     with open(path) as handle:
-        lines = handle.readlines()
-    # Edits above a drawn line move it, so we take the matching line nearest
-    # to the recorded number.
-    recorded = int(row["line"]) - 1
-    matches = [n for n, text in enumerate(lines) if text.strip() == row["old"]]
-    if not matches:
+        lines = apply_mutant(handle.readlines(), row)
+    if lines is None:
         return row, "line gone"
-    number = min(matches, key=lambda n: abs(n - recorded))
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
 
