@@ -4,9 +4,19 @@ Mutation testing
 The mutants are deliberate test bugs. Each one is a single-line fault
 planted in a copy of the RTL to show that some test notices it, and none of
 them is ever applied to the design itself. The table in
-``dv/mutants/mutants.tsv`` lists 30 of them. ``dv/mutants/draw.py`` draws
+``dv/mutants/mutants.tsv`` lists 38 of them. ``dv/mutants/draw.py`` draws
 the lines at random, half from control logic and half from the datapath,
-and gives each line the first fault operator that fits it.
+and gives each line the first fault operator that fits it. A unit's share
+is drawn on its own, for example four lines of the FFT engine::
+
+   python3 dv/mutants/draw.py --units fft --count 4 --test fft=fft_unit_256
+
+The front end took three lines (``--units fe --count 3 --test fe=fe_unit``)
+and the common wrappers two (``--units common --count 2``). The wrappers
+have no testbench of their own, so each of their rows names a test that
+exercises the module, either the divider pool bench or the RAM benches of
+the front-end testbench.
+
 ``dv/mutants/run.py`` copies the tree under ``build/mutants/<id>/``, applies
 one fault and runs the test named in the table. A mutant is killed when that
 test fails in simulation, through a failed check, an assertion or the
@@ -14,7 +24,9 @@ testbench's cycle watchdog. A build error or a wall-clock time-out does not
 count.
 
 The table was committed before the first run. A row leaves it only when its
-fault does not build or its line is gone, and later draws only add rows. A
+fault does not build or its line is gone, and later draws only add rows.
+Row m10 was removed because its line went with the ranging unit's own
+divider, which the shared pool in ``rtl/common/sfu_div.v`` replaced. A
 surviving mutant gets a new test or a proof that it cannot change any
 output. At most two rows may be waived without such a proof.
 
@@ -31,10 +43,17 @@ test column starts with ``equivalent:`` is run as its proof in
 ``dv/mutants/equiv/`` instead of a simulation, and ``run.py`` counts it as
 proved only when the proof passes. The proofs can also be run alone::
 
-   python3 dv/mutants/equiv/equiv.py m22 m25 m27 m30
+   python3 dv/mutants/equiv/equiv.py m22 m25 m27 m30 m34 m36 m37 m39 m40
 
-No row is waived. The last run of ``make mutants`` gave 26 killed and 4
-proved equivalent.
+No row is waived. The whole table was last run with ``make mutants`` before
+m10 was removed and m32 to m40 were drawn, and gave 26 killed and 4 proved
+equivalent. The new rows were then run with::
+
+   python3 dv/mutants/run.py --units fft fe common --jobs 3
+
+which gave 4 killed (m32, m33, m35 and m38) and 5 proved equivalent (m34,
+m36, m37, m39 and m40). Of the 38 rows, 29 were killed in their last run
+and 9 are proved equivalent.
 
 Mutants
 -------
@@ -112,13 +131,6 @@ Mutants
      - ``host_apb_hit_tx_time_hi <= (host_apb_setup_word != REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
      - control
      - ``host_unit``
-
-   * - m10
-     - ``rtl/rng/sfu_rng_div.v:96``
-     - ``if (div_step == 0) begin``
-     - ``if (div_step != 0) begin``
-     - control
-     - ``rngtrk_unit_8``
 
    * - m11
      - ``rtl/tsu/sfu_tsu.v:508``
@@ -260,6 +272,69 @@ Mutants
      - control
      - ``tsu_unit_256``
 
+   * - m32
+     - ``rtl/fft/sfu_fft_bfly.v:502``
+     - ``else clamp = {1'b0, value[CIR_W-1:0]};``
+     - ``else clamp = {1'b1, value[CIR_W-1:0]};``
+     - control
+     - ``fft_unit_256``
+
+   * - m33
+     - ``rtl/fft/sfu_fft.v:349``
+     - ``if (fft_code_index[1:0] == 2'b00) begin``
+     - ``if (fft_code_index[1:0] != 2'b00) begin``
+     - control
+     - ``fft_unit_256``
+
+   * - m34
+     - ``rtl/fft/sfu_fft_seq.v:241``
+     - ``fft_seq_spec <= 1'b0;``
+     - ``fft_seq_spec <= 1'b1;``
+     - data
+     - proved equivalent
+
+   * - m35
+     - ``rtl/fft/sfu_fft_seq.v:384``
+     - ``{BANKS{1'b0}};``
+     - ``{BANKS{1'b1}};``
+     - data
+     - ``fft_unit_256``
+
+   * - m36
+     - ``rtl/fe/sfu_fe.v:271``
+     - ``fe_q1_s1 <= adc_valid ? adc_q1 : {ADC_W{1'b0}};``
+     - ``fe_q1_s1 <= adc_valid ? adc_q1 : {ADC_W{1'b1}};``
+     - control
+     - proved equivalent
+
+   * - m37
+     - ``rtl/fe/sfu_fe_derotator.v:75``
+     - ``else if (shifted < SAMPLE_MIN) saturate_rotation = SAMPLE_MIN[SAMPLE_W-1:0];``
+     - ``else if (shifted <= SAMPLE_MIN) saturate_rotation = SAMPLE_MIN[SAMPLE_W-1:0];``
+     - control
+     - proved equivalent
+
+   * - m38
+     - ``rtl/fe/sfu_fe.v:290``
+     - ``fe_dc_select <= {{(DC_SHIFTS - 1) {1'b0}}, 1'b1} << cfg_dc_shift;``
+     - ``fe_dc_select <= {{(DC_SHIFTS - 1) {1'b0}}, 1'b0} << cfg_dc_shift;``
+     - data
+     - ``fe_unit``
+
+   * - m39
+     - ``rtl/common/sfu_div_pool.v:133``
+     - ``pool_done_tag = {TAG_W{1'b0}};``
+     - ``pool_done_tag = {TAG_W{1'b1}};``
+     - control
+     - proved equivalent
+
+   * - m40
+     - ``rtl/common/sfu_ram_1r1w.v:63``
+     - ``assign ram_wr_data = {{(PADDED_WIDTH - WIDTH) {1'b0}}, wr_data};``
+     - ``assign ram_wr_data = {{(PADDED_WIDTH - WIDTH) {1'b1}}, wr_data};``
+     - data
+     - proved equivalent
+
 Added tests
 -----------
 
@@ -298,8 +373,8 @@ after a write since reset. The property file of each row adds a flag that is
 set where the RTL writes the register and asserts that the flag is set
 wherever the register is read. The proof runs on the original module with
 reset held in the first cycle, and the flag makes the property inductive. A
-deliberately false variant of the m22 and m25 properties fails, so the
-proofs are not vacuous.
+deliberately false variant of the m22, m25 and m34 properties fails, so
+the proofs are not vacuous.
 
 * m22: ``fpd_interp_edge_wait`` is read only together with ``fpd_interp_mag_valid``.
   Every ``fpd_interp_mag_valid`` comes down the reset valid pipeline from an
@@ -316,3 +391,52 @@ proofs are not vacuous.
   reset. This row is equivalent at the stream port, not bit for bit.
 * m30: ``fpd_first_read`` is read only in the search state, which is
   entered only from the threshold branch that sets it.
+* m34: ``fft_seq_spec`` is written by every start of a frame or spectrum run.
+  It is read while ``fft_seq_run`` is set, which only a start sets, and
+  through the write delay in ``fft_wr_frame_s9``. Both ``sfu_fft`` and its
+  checker take that flag only together with ``fft_wr_en_s9``, so the
+  property delays the flag beside ``fft_delay_spec`` (held in an abort like
+  the RTL's own delay) and asserts it wherever ``fft_wr_en_s9`` is set.
+
+m39 changes the default of the divider pool's read mux, which is seen only
+when ``pool_done_ptr`` matches no divider. Its property asserts that the
+pointer never passes ``LAST_INDEX``, with the parameters of ``div_pool_rng``
+and ``div_pool_trk`` (3 and 5 dividers). The pointer wraps at the last
+divider, so some loop iteration always overrides the default. A false
+variant that asserts the pointer stays below ``LAST_INDEX`` fails for both
+sets.
+
+The remaining faults are proved with a miter. ``equiv.py`` builds the
+original module and the mutated one, feeds them the same inputs, holds reset
+in the first cycle and asserts that every output matches in every cycle. It
+first tries register correspondence. That step matches every signal of the
+two copies by name, except the ones listed in the row's ``<id>.blacklist``,
+and proves by induction that the matched signals stay equal once they have
+agreed for four cycles. A bounded run of the miter from reset, with every
+matched signal exposed, checks those first cycles. Both steps take an
+undefined value as zero in both copies, because the scratch variables of
+functions would otherwise be compared as two different free values. When the
+correspondence fails, the miter is proved unbounded by property-directed
+reachability. Registers without reset, including the RAM words, start at
+zero in both copies, and parameter sets come from the row's ``<id>.params``
+file. A false variant of m37 (saturating at ``SAMPLE_MIN + 1``) leaves 12
+signal pairs of the derotator unproven in the correspondence.
+
+* m36: an invalid sample now leaves all ones in ``fe_q1_s1`` instead of
+  zero. The register reaches the Q pair mean and ``fe_q1_s2``. The mean
+  only enters the DC estimate with ``fe_valid_s2``, one cycle after the same
+  sample's ``fe_valid_s1``, and ``fe_q1_s2`` loads from it only with
+  ``fe_valid_s1``. The blacklist holds ``fe_q1_s1`` and the Q mean signals
+  up to ``fe_dc_next_q``, which differ for an invalid sample, and the
+  correspondence proves that every other signal of ``sfu_fe`` and its
+  outputs match.
+* m37: the derotator's saturation now also catches a value of exactly
+  ``SAMPLE_MIN``, which it returns unchanged. Register correspondence proves
+  it without a blacklist.
+* m40: the padding bits of the last register-file slice are written but
+  never read back, since ``rd_data`` takes only the low ``WIDTH`` bits. The
+  fault exists only with ``SFU_ASAP7_MACROS``, which no simulation defines.
+  The miter runs with the macro models at the two configurations of the
+  front-end RAM benches that map onto macros (64x48 in one slice and 128x70
+  in two). The 32x100 bench is kept in flops, where the fault line is not
+  built.
