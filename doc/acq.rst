@@ -22,8 +22,9 @@ stop cleanly on a grid boundary.
 
 The unit is split into ``sfu_acq`` (top), ``sfu_acq_corr`` (chip sums and
 correlator, with ``sfu_acq_tree``), ``sfu_acq_detect``, ``sfu_acq_cfo``,
-``sfu_acq_delay``, ``sfu_acq_grid``, ``sfu_acq_accum``, ``sfu_acq_ctrl`` and
-the two-stage multiplier ``sfu_acq_mul``. Constants are in ``sfu_acq.vh``.
+``sfu_acq_delay``, ``sfu_acq_grid``, ``sfu_acq_accum``, ``sfu_acq_ctrl``, the
+four-stage multiplier ``sfu_acq_mul`` and the prefix adder ``sfu_acq_add``.
+Constants are in ``sfu_acq.vh``.
 
 Ports
 -----
@@ -90,7 +91,7 @@ Ports
    * - ``tsu_rx_suspend``
      - in
      - 1
-     - The unit is idle while high.
+     - The unit is idle from the cycle after it rises to the cycle after it falls.
    * - ``acq_dc_freeze``
      - out
      - 1
@@ -139,6 +140,10 @@ Ports
      - out
      - 11
      - Kused, held while ``acq_acc_ready`` is high.
+   * - ``acq_acc_sat``
+     - out
+     - 1
+     - A component saturated in the accumulation of the last frame, final with ``acq_frame_done``.
    * - ``fft_acc_rd_en``, ``fft_acc_rd_addr``
      - in
      - 1, 16 × (log2 N − 4)
@@ -151,6 +156,12 @@ Ports
      - in
      - 1
      - Returns the banks to acquisition.
+
+The unit takes ``cfg_det_factor``, ``cfg_drift_ratio`` and
+``cfg_marker_frac`` through registers of its own, which keeps the host's
+registers off the paths into our multipliers, and the correlator counts the
+−1 chips of ``host_code`` two cycles late. These settings and the code must
+therefore change only between frames.
 
 Normal operation
 ----------------
@@ -173,6 +184,10 @@ older half of the taps in the first cycle and the newer half in the second,
 each through one 128-input ternary adder tree per component at N = 1,024.
 The trees register every two adder levels, so a tree has four stages. The
 halves are added and the magnitude is taken as max + min/2 of \|I\| and \|Q\|.
+A −1 tap enters its tree as the complement of the chip, which is one less
+than its negation, so the count of −1 chips in ``host_code`` is added where
+the halves join. This keeps the half select, which drives every tap, clear
+of a negation.
 An output belongs to chip phase p, the index modulo N/4 of the newest chip
 in its window, and a window that lines up with a symbol starts at sample
 4(p + 1) modulo N.
@@ -211,10 +226,12 @@ Carrier estimate and tracking loop
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We keep the top 15 bits of both tracked correlations and form
-c(j)·conj(c(j−1)) with two-stage multipliers. The first K products, each
+c(j)·conj(c(j−1)) with four-stage multipliers. The first K products, each
 shifted right by 4, are summed, and an iterative CORDIC gives the angle a in
-turns scaled by 2^20 in 20 cycles. The step a·2^8/N (an arithmetic shift) is
-added to the NCO word with ``acq_nco_add``. The step is in turns per sample
+turns scaled by 2^20 in 40 cycles (one micro-rotation every two cycles, the
+shift and the add of the low byte in the first and the rest of the add in
+the second). The step a·2^8/N (an
+arithmetic shift) is added to the NCO word with ``acq_nco_add``. The step is in turns per sample
 scaled by 2^28, so a remote clock 20 ppm fast at 6.5 GHz gives a step near
 +34,900.
 
@@ -231,9 +248,10 @@ from 0.56 to about 0.92.
 Grid and b0
 ~~~~~~~~~~~
 
-Once the first step is out we wait 32 cycles, which covers the front-end
-latency from ``acq_nco_add`` to the derotated output, and then b0 is the
-next cycle whose place in the symbol is
+Once the first step is out we wait 16 cycles, which covers the front-end
+latency from ``acq_nco_add`` to the derotated output (8 cycles to the
+unit's input register), and then b0 is the next cycle whose place in the
+symbol is
 
    (4(p + 1) − G') / 2 modulo N/2, with G' = G rounded up to even.
 
@@ -283,12 +301,28 @@ Index n lives in bank n[3:0] ⊕ n[7:4] ⊕ n[9:8] (the XOR of the 4-bit digits
 of n) at address n >> 4, in 16 ``sfu_ram_1r1w`` banks of N/16 words. A word is
 {Q, I} with ACC_WIDTH bits each, I in the low half. The pair of a cycle
 differs only in bit 0, so its two reads always hit two different banks. The
-reads are issued in the cycle after the pair leaves the queue, the saturating
-sums are formed in the next cycle and written in the one after, two cycles
-after the read. The same index comes back only after N/2 cycles. Grid
-symbol 0 writes the samples sign-extended without reading, and later symbols
-add to what is stored. Symbols after Kacc are not written, but the grid
+reads are issued in the cycle after the pair leaves the queue. The selected
+words are registered, the sums formed one bit wider in the next cycle and
+saturated in the one after, and the words are written four cycles after the
+read. The same index comes back only after N/2 cycles, so a read never
+meets a write still in flight. Grid symbol 0 writes the samples
+sign-extended without reading, and later symbols add to what is stored. Symbols after Kacc are not written, but the grid
 keeps counting and slipping so that jm stays exact.
+
+Saturation flag
+~~~~~~~~~~~~~~~
+
+``acq_acc_sat`` tells the host that the accumulated symbol was clipped. The
+first symbol of a frame only writes, so it clears the flag, and every later
+add of the frame that saturates a component sets it. The flag then holds until
+the first symbol of the next frame. It is set in the saturation stage, ahead
+of the write, so the drain covers it and it is final when ``acq_frame_done``
+pulses. The timestamp unit samples it in that cycle and carries it into the RX
+result and the CIR header.
+
+As an example, take ACC_WIDTH = 14, where a component ends at 8,191, and a
+pulse amplitude of 480. A frame of 16 symbols stays below the limit and keeps
+the flag clear, while a frame of 37 symbols clips and sets it.
 
 Marker and the end of a frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -302,7 +336,8 @@ one symbol ahead. After the
 marker the grid runs on to the next boundary, and jm is the index of the
 grid symbol that would start there. The last accumulated symbol is jm − 1
 unless Kacc was reached earlier, so Kused = min(jm, Kacc). The accumulator
-drains for four cycles, then ``acq_frame_done`` pulses. With Kused at least
+drains for six cycles (``ACQ_ACC_DRAIN``), which covers its five-stage write
+pipeline, then ``acq_frame_done`` pulses. With Kused at least
 ``cfg_min_acc`` the status is ``ST_OK`` and ``acq_acc_ready`` rises in the
 same cycle as ``acq_frame_done``. It stays high until ``fft_acc_release`` or
 ``host_rx_reset``, and no accumulator read or write happens meanwhile.
@@ -356,7 +391,8 @@ Error exits
      - zero
 
 A search that is stopped produces no ``acq_frame_done``. The unit is idle
-while ``cfg_rx_enable`` is low or ``tsu_rx_suspend`` is high, and
+while ``cfg_rx_enable`` is low or while ``tsu_rx_suspend``, taken through a
+register, is high, and
 ``acq_nco_clear`` pulses with the new search in the cycle after both allow
 it. ``host_rx_reset`` also drops ``acq_acc_ready`` and clears ``acq_acc_count``,
 ``acq_b0_time``, ``acq_marker_symbol`` and ``acq_slip_sum``. The bank contents are kept, which does no harm because
@@ -373,11 +409,11 @@ Latencies and overhead
    * - Engine read to ``acq_acc_rd_data``
      - 1 cycle
    * - ``acq_nco_add`` to b0
-     - at least 32 cycles, then up to one symbol to the next boundary
+     - at least 16 cycles, then up to one symbol to the next boundary
    * - Marker decision before the grid boundary of jm, no drift
-     - 41 cycles at N = 256 without drift, less half the drift since b0 in samples when the marker is late
+     - 37 cycles at N = 256 without drift, less half the drift since b0 in samples when the marker is late
    * - Marker start to ``acq_frame_done`` of an OK frame
-     - D/2 − G'/2 + 6 cycles (576 at N = 1,024 and 192 at N = 256 with the default guard)
+     - D/2 − G'/2 + 8 cycles (578 at N = 1,024 and 194 at N = 256 with the default guard)
    * - Preamble symbols spent before grid symbol 0
      - M + K + 2, which is 13 with the defaults
 
@@ -391,7 +427,7 @@ Limits
 
 * N must be 256 or more, because the NCO step must fit 20 bits for the drift
   multiplier.
-* The front end must apply an NCO step within 32 cycles.
+* The front end must apply an NCO step within 16 cycles.
 * The correlation enters the carrier and marker products through its top
   15 bits, so a very weak signal gives a coarse estimate.
 
@@ -404,11 +440,14 @@ pulse per chip, a carrier and sample-clock offset, Gaussian noise and a
 front-end model with the NCO. It checks the status of every frame, b0 on a
 cycle, the marker placement, Kused, the slip sum against its own slip model
 from the observed step, and every accumulator word against its own
-saturating sum of the recorded samples. The bound checker
-``sfu_acq_checker`` asserts bank pairs, no accumulator access while the
-engine owns it, the ownership handshake, single-cycle frame_done with a
-valid status, the queue fill, and a tracked phase that moves by at most one
-chip per step. These runs passed:
+saturating sum of the recorded samples. The saturation flag taken with
+``acq_frame_done`` must match that sum, and the saturating run must see the
+flag both set and clear. The bound checker ``sfu_acq_checker`` asserts bank
+pairs, no accumulator access while the engine owns it, the ownership
+handshake, single-cycle frame_done with a valid status, a saturation flag
+that moves only with accumulator work in flight and no work left at the
+frame_done of a drained frame, the queue fill, and a tracked phase that moves
+by at most one chip per step. These runs passed:
 
 * N = 256, 512 and 1,024 (seeds 1 to 7): clean, marker-ended, ±20 ppm,
   10 ppm, short preamble during the estimate and below the minimum, lost
@@ -423,7 +462,7 @@ chip per step. These runs passed:
 * N = 256 and 1,024 with ``+LONG``: 1,011 accumulated symbols at +20 and
   −20 ppm (slip sums ±10,456 at N = 1,024).
 * N = 256 with ACC_WIDTH = 14 and a pulse amplitude of 480, where the
-  accumulator saturates.
+  accumulator saturates (flag set in 14 OK frames and clear in 3).
 * N = 256 and 1,024 from a random initial state of ``sfu_acq``.
 * The same testbench built with Verilator at N = 256.
 

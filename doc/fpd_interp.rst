@@ -33,37 +33,37 @@ Ports
      - in
      - 1
      - Asynchronous reset, active low.
-   * - ``interp_start``
+   * - ``fpd_interp_start``
      - in
      - 1
      - One-cycle request. Samples and edge are taken in this cycle.
-   * - ``interp_edge_index``
+   * - ``fpd_interp_edge_index``
      - in
      - LOG2N
      - Index of the edge sample e, 0 to N − 1.
-   * - ``interp_samples``
+   * - ``fpd_interp_samples``
      - in
      - 6 × 48
      - x[e − 1 + k] in bits [48k + 47 : 48k], each {imag[23:0], real[23:0]},
        two's complement. x[e − 1] is in the low 48 bits.
-   * - ``interp_busy``
+   * - ``fpd_interp_busy``
      - out
      - 1
      - High from the cycle after the start up to and including the done
        cycle.
-   * - ``interp_done``
+   * - ``fpd_interp_done``
      - out
      - 1
      - One-cycle pulse with the result.
-   * - ``interp_first_path``
+   * - ``fpd_interp_first_path``
      - out
      - LOG2N + 6
      - First-path position in 1/64 sample, modulo 64N. Held until the
        next done.
 
-The parameter ``FFT_N`` sets N. A start must not come while ``interp_busy``
-is high, and it may come in the cycle after done. ``interp_done`` is
-asserted exactly 82 cycles after the start cycle, whatever the data. A
+The parameter ``FFT_N`` sets N. A start must not come while ``fpd_interp_busy``
+is high, and it may come in the cycle after done. ``fpd_interp_done`` is
+asserted exactly 100 cycles after the start cycle, whatever the data. A
 reset drops a request in flight, and no done follows it.
 
 Algorithm
@@ -214,7 +214,7 @@ Sixteen bits after scaling are plenty. The CIR path is specified at 45 dB
 SQNR, while the scaled samples carry quantization noise about 90 dB below
 the largest sample, so even the edge sample, 12 to 18 dB below it, keeps
 a margin of more than 25 dB. Twelve bits would bring that margin down to
-about 5 dB and save little, because every multiply is split over two
+about 5 dB and save little, because every multiply is split over three
 stages anyway. The row sums bound abs(y) below 3 × 2^15, so w
 fits 16 bits without saturation. The power keeps its top 24 bits. For a
 path 6 dB below the largest sample, m is still near 2^15 and d near 2^12,
@@ -237,21 +237,25 @@ second, and one squarer takes the real part and then the imaginary part.
      - Capture, OR of the magnitudes, shift, scaled samples
    * - 4 to 67
      - Sweep, one fine point every two cycles, point 8 first
-   * - 5 stages
-     - Table, two multiply stages, three-term sum, sum of both halves
-   * - 4 stages
-     - Two squarer stages for each component, then the magnitude
-   * - 77
+   * - 10 stages
+     - Table, seven multiply stages, three-term sum, sum of both halves
+   * - 11 stages
+     - Seven squarer stages for each component, the power in two halves, then the magnitude
+   * - 88
      - Last point searched
-   * - 78 to 81
-     - Parabola, divider set-up, three quotient bits
-   * - 82
-     - ``interp_done``
+   * - 89 to 99
+     - Parabola in four stages, divider set-up, three quotient bits of two cycles each, position
+   * - 100
+     - ``fpd_interp_done``
 
 The sweep runs point 8 first and then points 0 to 31 without it, so the
 search holds m[8] before it meets any candidate. It replays the held m[8]
-in the free cycle after point 7, which keeps the search in grid order and
-the latency at 82 cycles.
+in the free cycle after point 7, which keeps the search in grid order. The
+replayed power is loaded into the magnitude register itself, so the search
+compares registers only. The rise from one point to the next and the test
+against the edge point are registered with each point, which leaves one
+compare between the candidate and its right neighbour in the cycle that
+decides.
 
 The table is read with the next point, a cycle ahead of the lanes, so that
 the three taps and the six sample components of a half are chosen in front
@@ -259,20 +263,43 @@ of a register and no mux sits before the multipliers. The imaginary
 multipliers take their own copy of the taps, which halves the load on each
 tap register. The latency is the same as with the select behind the table.
 
-Every multiply is split over two stages as four partial products against
-4-bit parts of one operand (the top part signed), summed a stage later.
-Halves of 8 bits missed the clock behind the operand fan-out. No add is
-wider than 32 bits. The core has six 16 × 16 multipliers for the taps and
-one squarer. The divider is a restoring divider with one quotient bit per
-cycle.
+Every multiply takes seven stages. The first registers a copy of the
+operands for each part, so that no operand bit drives more than about
+eight gates. The second forms byte products, the first operand cut into two
+bytes and the second into three unsigned 4-bit parts and one 3-bit part of
+its low 15 bits. The third joins the bytes of each part, and the fourth adds
+the parts in pairs. The fifth adds the sign row, the inverted first operand
+selected by the sign bit of the second plus a carry, which stands for
+−2^15 times the first operand. The last two add the pairs, the low 16 bits
+first and the top bits with the carry a cycle later. Signed 4-bit parts,
+and unsigned parts without their own operand copies, were left with less
+than 50 ps of slack by synthesis of the whole block, because of the
+operand fan-out. In a synthesis of one multiplier alone, the copies and
+the extra stages added 365 flops, and the core has seven. The core has six
+16 × 16 multipliers for the taps and one squarer. The squarer's operand is
+a register that takes the real part and then the imaginary part, so no
+select sits in front of it. The power is the sum of both squares, which is
+likewise added in two halves a cycle apart.
 
-Synthesis of the core alone at the ASAP7 slow corner met the 2 ns clock by
-the synthesis tool's layout estimate, with about 9,500 cells of which 1,527
-are flops. Holding m[8] added 26 flops. An earlier build of the core was
-estimated at some 750 ps of slack when tuned for speed. Folding the
-FIR saved about a quarter of the area against one point per cycle (12,500
-cells), at the cost of 33 cycles. Place and route were not run on the core
-alone.
+The parabola keeps every add within 16 bits. The low 12 bits of
+n = r − l and of l + r come first and their top bits with the carries a
+cycle later. Then come the magnitude of n and the low 13 bits of
+d = 2m − l − r, then the top bits of d with the low half of the dividend
+8|n| + d, and the dividend's top bits at the divider's set-up. The divider
+is a restoring divider with one quotient bit every two cycles. The divisor
+register starts at 8d and halves every step. In the first cycle of a step
+the low 15 bits of the trial difference and their borrow are registered,
+and in the second the top bits are subtracted and the difference is kept
+or dropped by its sign. The position is summed a cycle after the last
+quotient bit.
+
+In ``make synth`` of the whole block, the worst endpoint of the core keeps
+306 ps of setup slack before repair, and no path of the detector, the
+timestamp unit or the host comes within 200 ps of the clock. Synthesis
+results move by 50 to 200 ps from one build to the next, so we pipeline
+every path of the detector for more than 200 ps. Folding the FIR halves
+the number of tap multipliers against one point per cycle. Place and
+route were not run on the core alone.
 
 Verification
 ------------

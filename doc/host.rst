@@ -33,6 +33,45 @@ register as it is in the access cycle, and a write takes effect at the clock
 edge that completes the access. For example, a write of ``CTRL`` whose access
 completes in cycle C drives ``cfg_rx_enable`` from cycle C + 1.
 
+The unit registers ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb`` at every
+clock edge, together with the address decode of the setup phase (the
+register hit flags, the error flags and the code window).
+APB holds these signals from the setup phase to the end of the access
+phase, so in every access cycle the registered copies are the transfer's
+own, and only ``psel`` and ``penable`` are used straight from the ports.
+This keeps the address decode and the merge of the write data off the
+input paths, which had come within 200 ps of the clock in synthesis. It
+adds no wait state. The command registers are the exception, described
+below, because they load from the setup phase on.
+
+The read side works the same way. The setup phase also registers a one-hot
+read select with one bit per readable register and one per code word, and
+in the access phase ``prdata`` is a flat AND-OR of those bits with the
+register values. No address, counter, adder or compare lies between a
+register and ``prdata``, because the output port leaves only part of the
+cycle. The FIFO window reads registers too: the FIFO keeps its head entry
+and its empty and full flags in registers of their own (see below).
+``FE_CFG`` is read from a copy of ``cfg_dc_shift`` and ``cfg_gain``,
+because the front end spreads those two over a large buffer tree.
+
+The ``STATUS`` bits of the other units are read in the access cycle like
+every register, and some of them are not registers at their source.
+``tsu_tx_active`` and ``tsu_tx_pending`` come from the transmit time
+compare in the TSU, and they also feed the code guard. Only ``pslverr``,
+``STATUS`` and the writes of the code words and ``CODE_COMMIT`` depend on
+these flags. Every other register is written with an enable that leaves the
+guard out, and the error flags of the setup phase (unmapped, read-only,
+guarded) are registered, so the guard meets them in the last gate or two.
+Even so, ``prdata`` bits 8, 9 and 11 and ``pslverr`` keep the least margin
+of the host outputs, and they cannot be registered in the host without
+reading one cycle late.
+
+A write with some strobes low keeps the other bytes of the register. Every
+register merges the write data with its own value, the one a read of its
+address returns, rather than with the read mux. The address decode then
+drives only the write enables, which keeps it off the data path of the
+registers.
+
 ``pready`` is low while the unit's reset input, the synchronized reset, is
 low and in the first cycle after it rises. An access phase that falls in that first cycle gets one wait state.
 A setup phase in the first cycle after reset is answered without a wait
@@ -143,13 +182,33 @@ A read of ``FIFO_DATA3`` pops in the cycle its access completes. The new
 level shows in ``FIFO_STATUS`` from the next cycle. A full FIFO that is
 popped and pushed once in one cycle stays full and drops nothing.
 
-The pop and the flush are decoded from the APB address, which arrives late
-in the cycle, so they are kept off the data path. The accepted results are
-always the first ones in producer order, so the k-th pushing producer goes
-to slot W + k (W being the write pointer) whatever the pop and the flush do.
-The FIFO works out the slot write enables for no pop, a pop and a flush
-from its registered state, and the pop and the flush pick one of the three
-last.
+The pop comes from ``psel`` and ``penable`` late in the cycle, so it is
+kept off the data path. The accepted results are always the first ones in
+producer order, so the k-th pushing producer goes to slot W + k (W being
+the write pointer) whatever the pop and the flush do. The FIFO works out
+the acceptance for no pop, a pop and a flush from its registered state, and
+the pop and the flush pick one of the three last. A slot takes the first,
+second or third pushed result by its place after W, which is known from
+registers, so the pushes reach the slots only through two shared entry
+muxes and the write enables. The slot write enables take only the flush,
+which is registered. A pop can let in at most one
+more result, always into the slot of the head that it removes, and that
+entry is written into its slot one cycle later from a register. It is then
+the newest entry, so it is never read in that cycle.
+
+The head entry, the level and the empty and full flags are registers, so a
+read of ``FIFO_DATA0`` to ``FIFO_DATA3`` or ``FIFO_STATUS`` takes no pointer
+mux or compare on its way to ``prdata``. The FIFO works out the next level
+and flags for no pop, a pop and a flush, and the pop and the flush pick one
+of them last, as for the acceptance. After a pop the head register loads the
+entry behind the head, or the first result pushed in that cycle if the
+popped entry was the last one. The head reads as zero while the FIFO is
+empty. The slot behind the head is never the one written late, because APB
+needs a setup cycle between two pops. The next head is built twice, for
+a pop and for no pop, each as an AND-OR of the first pushed result (which
+the slots share), the slot behind the head and the head itself. The pop,
+which comes from ``psel`` late in the cycle, then only picks between the
+two.
 
 The flush is the pulse in cycle C + 1 after the ``SOFT_RESET`` write. It
 empties the FIFO and clears the overflow flag, and the results pushed in
@@ -161,9 +220,11 @@ CIR readout
 
 An RX result with ``tsu_rx_result_cir`` high, while ``CIR_CAPTURE`` is set,
 starts a packet. We sample ``fft_cir_scale`` and ``fft_cir_sat`` in that
-cycle, so the engine must hold them until the RX result. The start goes into
-a one-entry slot and the packet begins once the previous packet has left
-the readout's beat source. ``host_readout_busy`` is high from the cycle
+cycle, so the engine must hold them until the RX result. The accumulator
+saturation flag comes with the result itself (bit 19 of the entry) and goes
+into the header as ``tdata[25]``, beside the engine's flag in
+``tdata[24]``. The start goes into a one-entry slot and the packet begins
+once the previous packet has left the readout's beat source. ``host_readout_busy`` is high from the cycle
 after the start. An RX result that finds the slot still occupied starts no
 packet. That only happens when a whole frame passes while the stream is
 stalled.
@@ -231,7 +292,8 @@ every cycle. It covers reset values, read/write, write-only and
 write-1-to-clear behaviour, every ``pslverr`` case, byte strobes, each code
 guard source, request pulse timing, commands against a stalling ranging unit,
 FIFO pushes, pops, overflow and flush with their same-cycle cases, interrupt
-set against clear, full and truncated packets at random backpressure, a
+set against clear, full and truncated packets at random backpressure with
+the header's accumulator flag checked against bit 19 of its entry, a
 queued packet, a reset in mid-traffic and an access in the first cycle after
 reset. The bound checker ``sfu_host_checker`` asserts the APB and
 AXI4-Stream rules, the command handshake, the FIFO level bounds and the
@@ -240,5 +302,6 @@ non-zero on a failure. It runs at the default build and at N = 256 with one
 controller and a FIFO of four entries, also from a random initial state.
 
 ``dv/scripts/check_regs.py`` compares ``sw/sfu_regs.h`` with
-``rtl/include/sfu_regs.vh`` and fails on any offset, field position, width
-or mask that differs.
+``rtl/include/sfu_regs.vh`` and with the result entry fields of
+``rtl/include/sfu_defs.vh`` that lie in ``FIFO_DATA0``, and fails on any
+offset, field position, width or mask that differs.

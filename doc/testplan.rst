@@ -18,6 +18,18 @@ specification gives for a single path (64 units at 10 dB SNR or better,
 after the D × N × 64 × δ offset of the accumulation centre). Tags, status,
 Kused and the parity of 2D are checked exactly.
 
+The model also predicts the accumulator saturation flag, bit 19 of an RX
+entry and ``tdata[25]`` of its CIR header, from its own view of the frame.
+A sample component at the accumulator lies in −512 to 511, so a frame of at
+most 2^(ACC_WIDTH − 10) accumulated symbols can never clip (64 at 16 bits,
+1,024 at 20 bits). A test can narrow the sample bound from the ADC amplitude
+and can give a lower bound of the peak component that each symbol adds
+coherently. The frame is then called clipped when Kused times that bound
+exceeds the accumulator range by half. A frame that is neither clearly
+clean nor clearly clipped leaves the flag unchecked, and entries other
+than ``OK`` and ``RX_NO_PATH`` must carry 0. The AXI4-Stream sink checks
+every header beat against the prediction for its RX tag.
+
 Running a test
 --------------
 
@@ -131,9 +143,12 @@ Tests
        result is checked bit for bit and the range error against the true
        distance is printed with its sum of squares. With
        ``+TARGET_RMS_CM=5`` a run fails when its RMS error exceeds 5 cm.
-       The ten ``accuracy`` runs of 100 exchanges each make up the
-       1,000-exchange target, and when every run is within 5 cm the pooled
-       RMS error is too.
+       An exchange without an OK RX or RANGE result is an error, and so is
+       a run in which no exchange gave a range, so no exchange is left out
+       of the figure. The ten ``accuracy`` runs of 100 exchanges each make
+       up the 1,000-exchange target. ``make accuracy`` pools them with
+       ``dv/scripts/accuracy.py``, which fails unless every run passed,
+       dropped nothing and the pool holds exactly 1,000 exchanges.
    * - ``soft_resets``
      - Each soft reset alone with an APB access right after it, then in
        mid-traffic: the receive-path reset during accumulation, in the
@@ -195,6 +210,29 @@ Tests
    * - ``interleaved``
      - Polls, replies and finals of two controllers interleaved on
        back-to-back frames, with opposite and with equal clock offsets.
+   * - ``acc_saturation``
+     - Five frames at 0 ppm with DC removal bypassed, alternating loud and
+       quiet: a loud frame long enough to clip, a quiet one of the same
+       length, a loud short one within 2^(ACC_WIDTH − 10) symbols, and the
+       first two again, so a clean frame follows a clipped one. The sample
+       bound comes from the amplitude and noise, the coherent peak from the
+       channel model's noiseless samples. The RX result and the CIR header
+       must both carry the predicted flag. At 20 bits no frame can clip, and
+       the loud frames of 1,000 symbols must read clean.
+   * - ``random``
+     - Mixed constrained-random traffic (``+ITEMS``, 40 by default) of the
+       transactions listed below, on every controller of the build. Every
+       result is checked against the model and every launch by the shaper
+       model. On a single path the RX timestamp must be within 64 units of
+       the truth and the flight time within 128. With two paths the bound
+       is the search-back window, because the detector may rightly take a
+       sidelobe of the stronger path, and the edge it reports is checked
+       instead against the threshold rule applied to the streamed CIR
+       (``RX_PEAK`` against its strongest sample). Each RANGE result must
+       be in the FIFO within 200 cycles of its ``RNG_HI`` write. After
+       each piece of traffic ``IRQ_STATUS`` bits 4:0 must match the
+       results it pushed, and are then cleared. ``+PROFILE=n`` holds every
+       exchange to one path profile.
    * - ``cir_model``
      - At 0 ppm with DC removal off, a single-path frame and a two-path
        frame are read back on the stream under random ``tready``. The
@@ -204,6 +242,118 @@ Tests
        zero-stuffed code. The streamed samples times 2^(E + 8) must match it
        after one complex gain within 1 % of unity and with at least 30 dB
        SQNR (bit for bit with the noise off), with the peak at p.
+   * - ``tx_long``
+     - Launches of 64 symbols, of 65 to 300 symbols and of P = 0, which
+       sends 1,024 symbols, each checked pulse by pulse with its TX result.
+       A request about four cycles ahead, under the minimum lead, gives
+       ``TX_LATE`` and no frame, and the next launch is exact.
+   * - ``ranging_limits``
+     - Two replies received just after a wrap of the system time, then
+       local launches placed by time loads so that their TX timestamps
+       give chosen intervals. Commands with four zero intervals
+       (``RNG_DENOM``), intervals of 1 to 150 units, intervals of
+       2^32 − 1 and 2^32, each interval negative, a remote clock wrapping
+       inside the exchange together with the local time, stale poll and
+       final tags, equal intervals (tof of zero), and predictions before, at
+       and after the last update. Two bursts of back-to-back commands
+       follow. One of ``FIFO_DEPTH`` commands over every controller fills
+       the FIFO and is flushed. One of two more on controller 0 alone keeps
+       eight commands in flight, overflows the FIFO and drops RANGE
+       results, which are read out with ``FIFO_STATUS`` after each pop. A
+       second controller is then
+       updated across a lowered ``TRK_DT_LIMIT`` by a reply stamped ahead
+       of the system time, so its state is reinitialized by dt and not by
+       aging. Every result is checked bit for bit against the model.
+   * - ``reset_states``
+     - Each soft reset in each receive state (idle, search, estimate,
+       accumulation, engine, detector and a readout held by ``tready``),
+       each reached by polling ``STATUS``, with the CIR streamed under 3 %
+       random stalls. A receive-path reset past
+       detection gives ``RX_ABORTED`` and cuts a held packet, the other
+       resets leave the frame and the packet alone. The receive-path reset,
+       the FIFO flush and the tracker clear are also issued with a TX
+       pending and in flight, and the launch stays exact.
+   * - ``rx_mix``
+     - Single-path frames with Kacc of 1 and of 2 to 15 at −12, 0 and
+       +12 ppm, at +3 and −30 ppm, and 256 accumulated symbols at 0 ppm,
+       all at 20 dB. Then a first path with an echo 6 dB under it 4 ns
+       later at 10 and 20 dB, and a first path 6 dB under an echo 2 ns
+       later at 20 dB, 30 dB and without noise. Single-path frames are
+       checked within 64 units and two-path frames within 128. The channel
+       changes with the receiver off, so that the search takes its noise
+       floor at the new SNR.
+
+Random traffic
+--------------
+
+The random test draws each piece of traffic from a class with ``rand``
+fields and named constraints, with exchanges, commands, TX requests,
+register accesses and resets weighted 4, 3, 2, 2 and 1. Arrays are sized
+and filled in ``post_randomize``, never by a constraint. Signed values are
+drawn as offsets and no constraint ties two weighted fields, because the
+solver of the coverage simulator handles neither.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Class
+     - Fields and cases
+   * - ``sfu_exchange_item``
+     - Controller, distance 0.3 to 30 m, velocity up to ±5 m/s, SNR 10 to
+       30 dB (15 dB with two paths), clock offset up to ±20 ppm with the
+       limits and zero weighted up, a single path, an echo 3 to 6 dB below
+       the line of sight or a first path 3 to 6 dB below its echo, 2 to 5 ns
+       apart. Kacc 16 to 128 (96 at N = 512, 64 at N = 1,024), the reply
+       preamble 20 to 40 symbols longer or ending the accumulation on the
+       marker (one in five), poll and final of 8 to 32 symbols, remote reply
+       delay, launch leads and tags. One reply in four runs a command burst
+       while it is in the air. One exchange in eight has a loud reply
+       (110 LSB, 0 ppm, a still single path at 25 dB or more) long enough
+       to clip the accumulator where the width allows it, with the
+       coherent peak bounded from the model's noiseless samples as in
+       ``acc_saturation``. A reply can be missing, shorter than the
+       minimum count, cut by ``RX_ENABLE`` or by a TX that suspends the
+       receiver (one in four in all).
+   * - ``sfu_command_burst``, ``sfu_command_item``
+     - One to eight commands, a RANGE on a past exchange with valid tags,
+       with a stale poll, reply or final tag, or with the remote's
+       reception of the final before its reply, or a prediction with a
+       random controller mask. A third of them write a new presentation
+       time while they are in flight, one in six of those up to 2^39 units
+       away. A burst stops short of filling the FIFO.
+   * - ``sfu_tx_item``
+     - A request on time, late (in the past or more than 2^39 units ahead),
+       a second one while the first is pending or in flight, or an abort
+       while pending or at a random point of the frame. A third of the
+       requests on time try a code write under the guard.
+   * - ``sfu_reg_item``
+     - Write and read back of RW registers with random strobes, writes to
+       read-only and unmapped addresses, code writes refused with the
+       receiver enabled, ``CONFIG_INFO``, a reload of the code with a new
+       rotation and sign, new tracker gains, and a time load, mostly to a
+       point shortly before the wrap of 2^40 so the next exchanges straddle
+       it.
+   * - ``sfu_settings_item``
+     - Drawn once per run and written again after every ``rst_n``: front-end
+       gain 0x30 to 0x60, M of 2 to 4, K of 6 to 10, guard N/16 to N/4,
+       noise factor 0x30 to 0x80, peak fraction 0x20 to 0x50, search-back
+       window N/16 to N/4 and a turnaround of 16 to 200 cycles. M + K + 2
+       stays within the 20 spare symbols of a reply, and the peak fraction
+       above the code's sidelobes.
+   * - ``sfu_reset_item``
+     - Receive-path reset when idle, in the accumulation or in the engine,
+       TX abort, FIFO flush of an empty FIFO or of waiting results, tracker
+       clear alone or while a command for that controller is in flight, and
+       ``rst_n`` in the accumulation, in a TX frame or in a command burst.
+
+A time load or ``rst_n`` can leave the timestamp buffers with entries that
+lie outside the tracker's age window. A command on such an exchange writes
+a state the tracker drops within CTRL_COUNT + 4 cycles. The model drops it
+at once, and the test waits out that time before it issues anything else,
+because a command in that window could land on either side of the drop.
+The model also ages every state at a time load, since a load can make an
+age negative for a while only.
 
 Interface checks
 ----------------
@@ -225,35 +375,111 @@ The interfaces carry concurrent assertions that hold in every test:
 Cover points
 ------------
 
+The cover points live in ``dv/tb/sfu_coverage.svh``. They are sampled
+from the results that the scoreboard pops, from the model as it predicts
+each command, from the channel model's settings, and from a passive
+monitor of the APB, DAC and stream ports and the probe nets. The bins are
+plain and the crosses have no ``binsof``, because Verilator, which counts
+them in ``make coverage``, ignores ``binsof``.
+
 .. list-table::
    :header-rows: 1
-   :widths: 30 50 20
+   :widths: 22 58 20
 
-   * - Cover point
+   * - Covergroup
      - Bins
-     - Tests
-   * - Result outcome
-     - Every result type with each status it can carry (16 bins)
-     - all
-   * - Result controller
-     - Controller field 0 to 7
-     - ``exchange_ppm``, ``ranging_burst``
-   * - Launch lane and fine delay
-     - Lane × fine code, 128 cells
-     - ``tx_launch`` with ``+LAUNCHES=128``
-   * - Preamble length of a launch
-     - short (1 to 15), poll (16 to 63), long (64 and more)
-     - ``tx_launch``, exchanges
-   * - Resets in mid-traffic
-     - receive-path reset and ``rst_n`` in the accumulation, TX abort in
-       flight and while pending, FIFO flush of a full FIFO, tracker clear
-     - ``rx_errors``, ``tx_launch``, ``reg_access``, ``fifo_overflow``,
-       ``exchange_ppm``
-   * - Timebase wrap
-     - between a TX request and its launch, in a TX timestamp, within an
-       exchange
-     - ``timebase``, ``exchange_ppm``
+     - Sampled from
+   * - ``cg_result``
+     - Every result type with each status it can carry (16 bins) and the
+       controller field 0 to 7.
+     - popped results
+   * - ``cg_launch``
+     - Lane × fine code (128 cells) and the preamble length: 1 to 15, 16
+       to 63, 64 and more.
+     - DAC monitor
+   * - ``cg_tx_request``
+     - Lead of T over the request's system time: in the past, under 7
+       cycles, within a cycle of the 1,024-unit minimum, ahead, and 2^39
+       or more ahead (more than 2^24 units negative). A wrap of the system
+       time before the launch. P of 1 to 15, 16 to 63, 64 to 1,023 and 0.
+     - APB monitor, system time
+   * - ``cg_tx_stamp``
+     - A TX timestamp that wraps past 2^40.
+     - model
+   * - ``cg_rx``
+     - Status (6 bins). Kused of 1, 2 to 15, 16 to 63, 64 to 255 and 256
+       to 1,023 (1,024 cannot be reached, because the marker time-out comes
+       1,024 symbols after detection and the carrier estimate takes K + 2
+       of them). Clock offset negative, zero or positive, and 0, up
+       to 5, up to 20 and over 20 ppm. SNR under 12 dB, 12 to 25 dB, 25 to
+       100 dB and noise off. Single path, first path strongest, first path
+       weaker than an echo. Samples of drift over the accumulation, which
+       the delay buffer takes as slips: none, 1 to 3, 4 or more. Crosses of
+       Kused × offset sign and path profile × SNR.
+     - popped results, channel model
+   * - ``cg_range``
+     - Status (4 bins), which tag is stale (poll, reply, final, several).
+       Ra, Da, Rb and Db each negative, zero, 1 to 65,535, normal, within
+       2^24 under 2^32, and 2^32 or more. A wrap of the local or the remote
+       time between the first and last timestamp. 2D of 1 to 63, 64 to 511
+       and 512 or more, and tof negative, zero, positive or saturated.
+     - model
+   * - ``cg_tracker``
+     - An update that reinitializes a state never set, cleared or aged
+       out, one that reinitializes because dt ≤ 0 or dt > L, and a filter
+       step. The controller 0 to 7.
+     - model
+   * - ``cg_aging``
+     - A state invalidated by a negative age or by an age over L.
+     - model
+   * - ``cg_prediction``
+     - Range or predict result × Tp before, at or after the last update.
+     - model
+   * - ``cg_command``
+     - Range command or prediction request × taken at once or held with
+       ``pready`` low. A command for a controller whose last command is
+       still in flight. Commands in flight when one is issued: 0, 1, 2 to
+       7, and 8 or more, which fills the ranging unit's slots.
+       Prediction mask empty, one, several, all controllers, or with bits
+       at or over ``CTRL_COUNT``.
+     - APB monitor, tracker strobe
+   * - ``cg_fifo_status``
+     - Level empty, one, partial, one free, full × the overflow flag.
+     - ``FIFO_STATUS`` reads
+   * - ``cg_fifo_push``
+     - An RX result, a tracker result, and both in one cycle.
+     - probe nets
+   * - ``cg_fifo_drop``
+     - A dropped RX, TX, RANGE and PREDICT result.
+     - model
+   * - ``cg_flush``
+     - A flush of an empty, partial, full and overflowed FIFO, and a push
+       in the cycle the flush acts.
+     - APB monitor, model, probe nets
+   * - ``cg_soft_reset``
+     - Each soft reset × receive state (idle, search, estimate,
+       accumulation, engine, detector, readout) and × TX state (idle,
+       pending, in flight).
+     - APB monitor, ``STATUS`` reads, DAC port
+   * - ``cg_code_guard``, ``cg_code_write``
+     - A refused ``CODE`` or ``CODE_COMMIT`` write by guard source
+       (``RX_ENABLE``, acquisition, engine, detector, readout, spectrum,
+       TX pending, TX in flight), and accepted or refused × code or commit.
+     - APB monitor, ``STATUS`` reads, DAC port
+   * - ``cg_readout``
+     - A packet complete, cut by the engine or cut by a receive-path
+       reset, its stall cycles (none, 1 to 15, 16 or more), and a stalled
+       header.
+     - stream port
+   * - ``cg_async_reset``
+     - ``rst_n`` asserted while idle, with the receiver enabled, in a TX
+       frame, with commands in flight and in a packet, taken from the cycle
+       before the reset.
+     - ports, APB monitor
 
-The result and launch cover points are covergroups and are printed at the
-end of every run. The reset and wrap points are directed and are covered by
-the tests named.
+The receive state of a soft reset and the source of a refused code write
+come from the last ``STATUS`` read, if the test read it within 64 cycles
+before the write, and otherwise fall in no bin. A push of the TX result is
+not visible on the probe nets, so three pushes in a cycle are checked by
+``fifo_corners`` and not counted here. ``make coverage`` reports every bin,
+and ``doc/coverage.rst`` lists those that no run hits with the reason.

@@ -122,11 +122,20 @@ sampled with ``acq_frame_done``, and compute
 
 with p the detector's ``fpd_first_path`` (unsigned, in units) and
 S̄64 = round(S × 64 / Kused), rounded half away from zero. A restoring
-divider gives one quotient bit per cycle, so S̄64 is ready 24 cycles after
+divider gives one quotient bit per cycle, decides the rounding in the next
+and adds it with the sign in the cycle after, so S̄64 is ready 25 cycles after
 ``acq_frame_done``. For example, S = −3 and Kused = 128 give
 −192 / 128 = −1.5 and S̄64 = −2. A count of zero gives S̄64 = 0.
 
 The result also carries 2D = 2 × jm − (Kused − 1) as a 16-bit signed value.
+
+We also sample ``acq_acc_sat`` with ``acq_frame_done``. Acquisition clears
+it with the first accumulated symbol of a frame and sets it on any
+saturating add of that frame, so it tells whether the CIR behind this
+result was built from a saturated accumulator. It goes into bit 19 of the
+``OK`` and ``RX_NO_PATH`` results (``ENTRY_ACC_SAT_BIT``), the two whose
+CIR was computed. Every other RX result has bit 19 at 0, and so has every
+TX result.
 
 .. list-table::
    :header-rows: 1
@@ -144,7 +153,7 @@ The result also carries 2D = 2 × jm − (Kused − 1) as a 16-bit signed value.
      - ``RX_ABORTED``, time 0
      - 0
 
-The result is valid 4 cycles after ``fpd_done``, or 29 cycles after
+The result is valid 4 cycles after ``fpd_done``, or 30 cycles after
 ``acq_frame_done`` if that is later, because of the divider. A
 ``host_rx_reset`` in the cycle of an ``OK`` frame's ``acq_frame_done``
 turns it into ``RX_ABORTED`` at once. An error frame that arrives while an
@@ -182,5 +191,8 @@ refusal while pending and in flight, abort, the suspension window
 launch cycle, a 1,024-symbol frame across the 2^40 wrap, the RX timestamp
 with random and extreme slip sums (exact halves included) and b0 near the
 wrap, every RX error path, tag loads, stale lookups and a lookup in the
-cycle of a buffer write. The bound checker ``sfu_tsu_checker`` adds the
+cycle of a buffer write. ``acq_acc_sat`` is drawn at random for every
+frame, and bit 19 of every RX result is checked against the flag of the
+frame the model took. The test fails unless both values of the flag were
+checked. The bound checker ``sfu_tsu_checker`` adds the
 DAC, result and hold-register assertions.

@@ -48,12 +48,15 @@ class sfu_env;
     this.fifo_depth = fifo_depth;
     scoreboard = new();
     tlm = new(fft_n, ctrl_count, fifo_depth, scoreboard);
+    tlm.acc_width = acc_width;
     apb = new(vapb, vclk);
     adc = new(vadc, vclk);
     dac = new(vdac, vclk, scoreboard);
     axis = new(vaxis, vclk, scoreboard);
     fifo = new(apb, scoreboard, tlm, vclk);
     code_chips = new[fft_n / 4];
+    scoreboard.coverage.configure(fft_n, ctrl_count, fifo_depth, tlm);
+    scoreboard.coverage.attach(vclk, vapb, vdac, vaxis, vprobe);
   endfunction
 
   task start();
@@ -66,6 +69,7 @@ class sfu_env;
       dac.run();
       axis.run();
       watch_tracker();
+      scoreboard.coverage.watch();
     join_none
   endtask
 
@@ -243,6 +247,7 @@ class sfu_env;
   // receiver settings for short frames
   task configure_rx(int acc_symbols, int min_acc);
     write_reg(REG_ACQ_CFG1, (min_acc << 16) | acc_symbols);
+    tlm.acc_symbols = acc_symbols;
   endtask
 
   task set_antenna_delays(int rx_units, int tx_units);

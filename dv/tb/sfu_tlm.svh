@@ -8,7 +8,14 @@ class sfu_tlm;
   int fft_n;
   int ctrl_count;
   int fifo_depth;
+  int acc_width;
   sfu_scoreboard scoreboard;
+
+  // What the test knows of the next frame's samples at the accumulator input: the largest
+  // component magnitude any sample can have, and the smallest peak component that one
+  // accumulated symbol is sure to add coherently (0 when the test makes no such claim).
+  int sample_bound;
+  real coherent_peak;
 
   // configuration mirror
   int ant_delay_tx;
@@ -17,6 +24,7 @@ class sfu_tlm;
   longint trk_dt_limit;
   longint pres_time;
   int rx_tag;
+  int acc_symbols;
 
   // timestamp buffers
   bit tx_valid[16];
@@ -38,11 +46,17 @@ class sfu_tlm;
   bit fifo_overflow;
   int fifo_dropped;
 
+  // IRQ_STATUS bits 4:0 that the results since the last clear must have set
+  bit [4:0] irq_events;
+
   function new(int fft_n, int ctrl_count, int fifo_depth, sfu_scoreboard scoreboard);
     this.fft_n = fft_n;
     this.ctrl_count = ctrl_count;
     this.fifo_depth = fifo_depth;
     this.scoreboard = scoreboard;
+    acc_width = 20;
+    sample_bound = 512;
+    coherent_peak = 0.0;
     reset();
   endfunction
 
@@ -54,14 +68,17 @@ class sfu_tlm;
     trk_dt_limit = 50_000_000;
     pres_time = 0;
     rx_tag = 0;
+    acc_symbols = 64;
     for (int i = 0; i < 16; i++) begin
       tx_valid[i] = 0;
       rx_valid[i] = 0;
     end
     for (int c = 0; c < 8; c++) trk_valid[c] = 0;
+    scoreboard.coverage.note_tracker_reset();
     fifo_level = 0;
     fifo_overflow = 0;
     fifo_dropped = 0;
+    irq_events = 0;
   endfunction
 
   // exact integer helpers
@@ -90,9 +107,17 @@ class sfu_tlm;
     if (fifo_level < fifo_depth) begin
       fifo_level++;
       scoreboard.add(item);
+      case (item.result.kind)
+        RES_TYPE_RX: irq_events[IRQ_RX_BIT] = 1;
+        RES_TYPE_TX: irq_events[IRQ_TX_BIT] = 1;
+        default: irq_events[IRQ_TRK_BIT] = 1;
+      endcase
+      if (item.result.status != ST_OK) irq_events[IRQ_ERROR_BIT] = 1;
     end else begin
       fifo_overflow = 1;
       fifo_dropped++;
+      irq_events[IRQ_OVERFLOW_BIT] = 1;
+      scoreboard.coverage.sample_drop(item.result.kind);
     end
   endfunction
 
@@ -127,11 +152,43 @@ class sfu_tlm;
     result.value32 = 0;
     item = new(result, what);
     push(item);
+    if (status == ST_OK) scoreboard.coverage.sample_tx_stamp(launch, result.stamp);
     if (status == ST_OK) begin
       tx_valid[tag[3:0]] = 1;
       tx_tag[tag[3:0]]   = tag;
       tx_time[tag[3:0]]  = result.stamp;
     end
+  endfunction
+
+  // Accumulator saturation of a frame with kused_low to kused_high accumulated symbols:
+  // 0 clean, 1 clipped, -1 too close to call. A front-end sample component lies in
+  // -512..511, so every add is clean while the count times the bound stays in range. A clip
+  // is only claimed with a margin of half the range, because noise and the carrier loop
+  // take a little off the coherent sum.
+  function int acc_sat_reckon(int kused_low, int kused_high);
+    longint top;
+    longint positive;
+    longint negative;
+    top = longint'(1) << (acc_width - 1);
+    positive = (sample_bound < 511) ? sample_bound : 511;
+    negative = (sample_bound < 512) ? sample_bound : 512;
+    if (longint'(kused_high) * positive <= top - 1 && longint'(kused_high) * negative <= top)
+      return 0;
+    if (coherent_peak > 0.0 && real'(kused_low) * coherent_peak >= 1.5 * real'(top)) return 1;
+    return -1;
+  endfunction
+
+  function int acc_count();
+    return (acc_symbols == 0 || acc_symbols > 1024) ? 1024 : acc_symbols;
+  endfunction
+
+  // saturation bit of an RX entry and of its CIR header
+  function void expect_acc_sat(sfu_expect item, int kused);
+    int flag;
+    flag = (kused < 0) ? acc_sat_reckon(1, acc_count()) : acc_sat_reckon(kused, kused);
+    if (flag < 0) item.ignore(ENTRY_ACC_SAT_BIT, 1);
+    else item.result.acc_sat = flag[0];
+    scoreboard.expect_cir_acc_sat(item.result.tag, flag);
   endfunction
 
   // RX results
@@ -156,6 +213,7 @@ class sfu_tlm;
     item.rx_delta = delta;
     item.rx_fft_n = fft_n;
     item.rx_tolerance = tolerance;
+    expect_acc_sat(item, kused);
     push(item);
     rx_tag = (rx_tag + 1) & 255;
   endfunction
@@ -174,6 +232,7 @@ class sfu_tlm;
     item = new(result, what);
     item.ignore(ENTRY_VALUE24_LSB, 24);
     item.ignore(ENTRY_VALUE32_LSB, 32);
+    if (status == ST_RX_NO_PATH) expect_acc_sat(item, -1);
     push(item);
     rx_tag = (rx_tag + 1) & 255;
   endfunction
@@ -227,7 +286,10 @@ class sfu_tlm;
     for (int c = 0; c < ctrl_count; c++) begin
       if (!trk_valid[c]) continue;
       age_units = sdiff40(now_sys, trk_t[c]);
-      if (age_units < 0 || age_units > trk_dt_limit * 128) trk_valid[c] = 0;
+      if (age_units < 0 || age_units > trk_dt_limit * 128) begin
+        trk_valid[c] = 0;
+        scoreboard.coverage.sample_aging(c, age_units < 0);
+      end
     end
   endfunction
 
@@ -242,6 +304,7 @@ class sfu_tlm;
     wide_t gain;
     wide_t dt_floor;
     dt = s40(tk - trk_t[c]);
+    scoreboard.coverage.sample_update(c, trk_valid[c], sdiff40(tk, trk_t[c]), trk_dt_limit * 128);
     if (!trk_valid[c] || dt <= 0 || dt > wide_t'(trk_dt_limit) * 128) begin
       trk_r[c] = z;
       trk_v[c] = 0;
@@ -269,6 +332,10 @@ class sfu_tlm;
     wide_t pr;
     longint tk;
     age(now_sys);
+    scoreboard.coverage.sample_tags(
+        tx_valid[poll_tag[3:0]] && tx_tag[poll_tag[3:0]] == poll_tag,
+        rx_valid[reply_tag[3:0]] && rx_tag_buf[reply_tag[3:0]] == reply_tag,
+        tx_valid[final_tag[3:0]] && tx_tag[final_tag[3:0]] == final_tag);
     result = new();
     result.kind = RES_TYPE_RANGE;
     result.tag = reply_tag;
@@ -287,9 +354,12 @@ class sfu_tlm;
       ranging(tx_time[poll_tag[3:0]], tk, rx_drift2[reply_tag[3:0]], tx_time[final_tag[3:0]], rx1r,
               tx2r, rx3r, status, tof);
       result.status = status;
+      scoreboard.coverage.sample_range(status, tx_time[poll_tag[3:0]], tk, tx_time[final_tag[3:0]],
+                                       rx1r, tx2r, rx3r, rx_drift2[reply_tag[3:0]], tof);
       if (status == ST_OK) begin
         tracker_update(c, tof, tk);
         pr = predict_range(c, pres_time);
+        scoreboard.coverage.sample_prediction(0, sdiff40(pres_time, trk_t[c]));
         result.value24 = tof[23:0];
         result.value32 = pr[31:0];
       end
@@ -313,6 +383,7 @@ class sfu_tlm;
       result.ctrl = c;
       result.stamp = wrap40(pres_time);
       if (trk_valid[c]) begin
+        scoreboard.coverage.sample_prediction(1, sdiff40(pres_time, trk_t[c]));
         pr = predict_range(c, pres_time);
         result.status = ST_OK;
         result.value32 = pr[31:0];
@@ -329,5 +400,6 @@ class sfu_tlm;
 
   function void tracker_clear(bit [7:0] mask);
     for (int c = 0; c < 8; c++) if (mask[c]) trk_valid[c] = 0;
+    scoreboard.coverage.sample_clear(mask);
   endfunction
 endclass

@@ -1,8 +1,9 @@
 // The coherent accumulator reads, adds and writes back two indices per cycle
 // in 16 banks. Index n sits in the bank given by the XOR of its 4-bit digits,
-// so the pair (2m, 2m+1) of a cycle always reads two different banks. The
-// first symbol writes without reading, and the engine takes the read ports
-// while it owns the banks.
+// so the pair (2m, 2m+1) of a cycle always reads two different banks. A word
+// is written back four cycles after its read, long before the same index
+// returns N/2 cycles later. The first symbol writes without reading, and the
+// engine takes the read ports while it owns the banks.
 
 module sfu_acq_accum #(
     parameter FFT_N = 1024,
@@ -10,21 +11,21 @@ module sfu_acq_accum #(
 ) (
     clk,
     rst_n,
-    acc_en,
-    acc_first,
-    acc_pos,
-    acc_in_i0,
-    acc_in_q0,
-    acc_in_i1,
-    acc_in_q1,
-    acc_engine,
+    acq_acc_en,
+    acq_acc_first,
+    acq_acc_pos,
+    acq_acc_in_i0,
+    acq_acc_in_q0,
+    acq_acc_in_i1,
+    acq_acc_in_q1,
+    acq_acc_engine,
     fft_acc_rd_en,
     fft_acc_rd_addr,
     acq_acc_rd_data,
-    acc_bank_rd,
-    acc_bank_wr,
-    acc_pending,
-    acc_sat
+    acq_acc_bank_rd,
+    acq_acc_bank_wr,
+    acq_acc_pending,
+    acq_acc_sat
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -35,21 +36,21 @@ module sfu_acq_accum #(
 
   input wire clk;
   input wire rst_n;
-  input wire acc_en;
-  input wire acc_first;
-  input wire [ACQ_CYC_W-1:0] acc_pos;
-  input wire [SAMPLE_W-1:0] acc_in_i0;
-  input wire [SAMPLE_W-1:0] acc_in_q0;
-  input wire [SAMPLE_W-1:0] acc_in_i1;
-  input wire [SAMPLE_W-1:0] acc_in_q1;
-  input wire acc_engine;
+  input wire acq_acc_en;
+  input wire acq_acc_first;
+  input wire [ACQ_CYC_W-1:0] acq_acc_pos;
+  input wire [SAMPLE_W-1:0] acq_acc_in_i0;
+  input wire [SAMPLE_W-1:0] acq_acc_in_q0;
+  input wire [SAMPLE_W-1:0] acq_acc_in_i1;
+  input wire [SAMPLE_W-1:0] acq_acc_in_q1;
+  input wire acq_acc_engine;
   input wire fft_acc_rd_en;
   input wire [BANKS*BANK_AW-1:0] fft_acc_rd_addr;
   output wire [BANKS*ACC_WORD_W-1:0] acq_acc_rd_data;
-  output wire [BANKS-1:0] acc_bank_rd;
-  output wire [BANKS-1:0] acc_bank_wr;
-  output wire acc_pending;
-  output reg acc_sat;
+  output wire [BANKS-1:0] acq_acc_bank_rd;
+  output wire [BANKS-1:0] acq_acc_bank_wr;
+  output wire acq_acc_pending;
+  output reg acq_acc_sat;
 
   localparam DIGITS = (LOG2N + 3) / 4;
   localparam signed [ACC_WIDTH-1:0] ACC_MAX = {1'b0, {(ACC_WIDTH - 1) {1'b1}}};
@@ -69,161 +70,199 @@ module sfu_acq_accum #(
     end
   endfunction
 
-  // saturating add of one component
-  function [ACC_WIDTH-1:0] sat_add;
-    input [ACC_WIDTH-1:0] total;
-    input [SAMPLE_W-1:0] sample;
-    reg signed [ACC_WIDTH:0] wide;
+  // saturation of a sum that is one bit wider than the word
+  function [ACC_WIDTH-1:0] saturate;
+    input [ACC_WIDTH:0] wide;
     begin
-      wide = $signed({total[ACC_WIDTH-1], total}) +
-          $signed({{(ACC_WIDTH + 1 - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample});
       if (wide[ACC_WIDTH] != wide[ACC_WIDTH-1]) begin
-        sat_add = wide[ACC_WIDTH] ? ACC_MIN : ACC_MAX;
+        saturate = wide[ACC_WIDTH] ? ACC_MIN : ACC_MAX;
       end else begin
-        sat_add = wide[ACC_WIDTH-1:0];
+        saturate = wide[ACC_WIDTH-1:0];
       end
     end
   endfunction
 
-  function overflows;
+  function [ACC_WIDTH:0] widen;
+    input [SAMPLE_W-1:0] sample;
+    begin
+      widen = {{(ACC_WIDTH + 1 - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
+    end
+  endfunction
+
+  function [ACC_WIDTH:0] add_wide;
     input [ACC_WIDTH-1:0] total;
     input [SAMPLE_W-1:0] sample;
-    reg signed [ACC_WIDTH:0] wide;
     begin
-      wide = $signed({total[ACC_WIDTH-1], total}) +
-          $signed({{(ACC_WIDTH + 1 - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample});
+      add_wide = {total[ACC_WIDTH-1], total} + widen(sample);
+    end
+  endfunction
+
+  function overflows;
+    input [ACC_WIDTH:0] wide;
+    begin
       overflows = wide[ACC_WIDTH] != wide[ACC_WIDTH-1];
     end
   endfunction
 
-  function [ACC_WIDTH-1:0] widen;
-    input [SAMPLE_W-1:0] sample;
-    begin
-      widen = {{(ACC_WIDTH - SAMPLE_W) {sample[SAMPLE_W-1]}}, sample};
-    end
-  endfunction
-
   // stage 1: read both banks
-  reg en_s1;
-  reg first_s1;
-  reg [ACQ_CYC_W-1:0] pos_s1;
-  reg [4*SAMPLE_W-1:0] samples_s1;
-  wire [INDEX_W-1:0] even_index_s1 = {pos_s1, 1'b0};
-  wire [BANK_SEL_W-1:0] even_bank_s1 = bank_of(even_index_s1);
-  wire [BANK_SEL_W-1:0] odd_bank_s1 = even_bank_s1 ^ 4'd1;
-  wire [BANK_AW-1:0] addr_s1 = pos_s1[ACQ_CYC_W-1:3];
+  reg acq_en_s1;
+  reg acq_first_s1;
+  reg [ACQ_CYC_W-1:0] acq_pos_s1;
+  reg [4*SAMPLE_W-1:0] acq_samples_s1;
+  wire [INDEX_W-1:0] acq_even_index_s1 = {acq_pos_s1, 1'b0};
+  wire [BANK_SEL_W-1:0] acq_even_bank_s1 = bank_of(acq_even_index_s1);
+  wire [BANK_SEL_W-1:0] acq_odd_bank_s1 = acq_even_bank_s1 ^ 4'd1;
+  wire [BANK_AW-1:0] acq_addr_s1 = acq_pos_s1[ACQ_CYC_W-1:3];
 
-  // stage 2: add
-  reg en_s2;
-  reg first_s2;
-  reg [BANK_SEL_W-1:0] even_bank_s2;
-  reg [BANK_AW-1:0] addr_s2;
-  reg [4*SAMPLE_W-1:0] samples_s2;
+  // stage 2: select the read words
+  reg acq_en_s2;
+  reg acq_first_s2;
+  reg [BANK_SEL_W-1:0] acq_even_bank_s2;
+  reg [BANK_AW-1:0] acq_addr_s2;
+  reg [4*SAMPLE_W-1:0] acq_samples_s2;
 
-  // stage 3: write back
-  reg en_s3;
-  reg [BANK_SEL_W-1:0] even_bank_s3;
-  reg [BANK_AW-1:0] addr_s3;
-  reg [ACC_WORD_W-1:0] even_word_s3;
-  reg [ACC_WORD_W-1:0] odd_word_s3;
+  // stage 3: add
+  reg acq_en_s3;
+  reg acq_first_s3;
+  reg [BANK_SEL_W-1:0] acq_even_bank_s3;
+  reg [BANK_AW-1:0] acq_addr_s3;
+  reg [4*SAMPLE_W-1:0] acq_samples_s3;
+  reg [ACC_WORD_W-1:0] acq_even_old_s3;
+  reg [ACC_WORD_W-1:0] acq_odd_old_s3;
+
+  // stage 4: saturate
+  reg acq_en_s4;
+  reg acq_first_s4;
+  reg [BANK_SEL_W-1:0] acq_even_bank_s4;
+  reg [BANK_AW-1:0] acq_addr_s4;
+  reg [4*(ACC_WIDTH+1)-1:0] acq_sums_s4;
+
+  // stage 5: write back
+  reg acq_en_s5;
+  reg [BANK_SEL_W-1:0] acq_even_bank_s5;
+  reg [BANK_AW-1:0] acq_addr_s5;
+  reg [ACC_WORD_W-1:0] acq_even_word_s5;
+  reg [ACC_WORD_W-1:0] acq_odd_word_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      en_s1 <= 1'b0;
-      en_s2 <= 1'b0;
-      en_s3 <= 1'b0;
+      acq_en_s1 <= 1'b0;
+      acq_en_s2 <= 1'b0;
+      acq_en_s3 <= 1'b0;
+      acq_en_s4 <= 1'b0;
+      acq_en_s5 <= 1'b0;
     end else begin
-      en_s1 <= acc_en && !acc_engine;
-      en_s2 <= en_s1;
-      en_s3 <= en_s2;
+      acq_en_s1 <= acq_acc_en && !acq_acc_engine;
+      acq_en_s2 <= acq_en_s1;
+      acq_en_s3 <= acq_en_s2;
+      acq_en_s4 <= acq_en_s3;
+      acq_en_s5 <= acq_en_s4;
     end
   end
 
   always @(posedge clk) begin
-    first_s1 <= acc_first;
-    pos_s1 <= acc_pos;
-    samples_s1 <= {acc_in_q1, acc_in_i1, acc_in_q0, acc_in_i0};
-    first_s2 <= first_s1;
-    even_bank_s2 <= even_bank_s1;
-    addr_s2 <= addr_s1;
-    samples_s2 <= samples_s1;
-    even_bank_s3 <= even_bank_s2;
-    addr_s3 <= addr_s2;
+    acq_first_s1 <= acq_acc_first;
+    acq_pos_s1 <= acq_acc_pos;
+    acq_samples_s1 <= {acq_acc_in_q1, acq_acc_in_i1, acq_acc_in_q0, acq_acc_in_i0};
+    acq_first_s2 <= acq_first_s1;
+    acq_even_bank_s2 <= acq_even_bank_s1;
+    acq_addr_s2 <= acq_addr_s1;
+    acq_samples_s2 <= acq_samples_s1;
+    acq_first_s3 <= acq_first_s2;
+    acq_even_bank_s3 <= acq_even_bank_s2;
+    acq_addr_s3 <= acq_addr_s2;
+    acq_samples_s3 <= acq_samples_s2;
+    acq_first_s4 <= acq_first_s3;
+    acq_even_bank_s4 <= acq_even_bank_s3;
+    acq_addr_s4 <= acq_addr_s3;
+    acq_even_bank_s5 <= acq_even_bank_s4;
+    acq_addr_s5 <= acq_addr_s4;
   end
 
-  // banks
-  wire [BANKS*ACC_WORD_W-1:0] bank_data;
-  reg [ACC_WORD_W-1:0] even_old;
-  reg [ACC_WORD_W-1:0] odd_old;
-
-  always @(*) begin
-    even_old = bank_data[even_bank_s2*ACC_WORD_W+:ACC_WORD_W];
-    odd_old  = bank_data[{even_bank_s2[BANK_SEL_W-1:1], !even_bank_s2[0]}*ACC_WORD_W+:ACC_WORD_W];
-  end
+  // bank select
+  // The selected words are registered before the add, because the macro's
+  // clock to output delay, the 16-way select and the add do not fit one cycle.
+  // The first symbol clears them here rather than choosing a load behind the
+  // add, which kept the flag's fan-out on the adders' outputs.
+  wire [BANKS*ACC_WORD_W-1:0] acq_bank_data;
+  wire [ACC_WORD_W-1:0] acq_old_mask = {ACC_WORD_W{!acq_first_s2}};
 
   always @(posedge clk) begin
-    if (first_s2) begin
-      even_word_s3 <= {widen(samples_s2[SAMPLE_W+:SAMPLE_W]), widen(samples_s2[0+:SAMPLE_W])};
-      odd_word_s3 <= {
-        widen(samples_s2[3*SAMPLE_W+:SAMPLE_W]), widen(samples_s2[2*SAMPLE_W+:SAMPLE_W])
-      };
-    end else begin
-      even_word_s3 <= {
-        sat_add(even_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[SAMPLE_W+:SAMPLE_W]),
-        sat_add(even_old[0+:ACC_WIDTH], samples_s2[0+:SAMPLE_W])
-      };
-      odd_word_s3 <= {
-        sat_add(odd_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[3*SAMPLE_W+:SAMPLE_W]),
-        sat_add(odd_old[0+:ACC_WIDTH], samples_s2[2*SAMPLE_W+:SAMPLE_W])
-      };
-    end
+    acq_even_old_s3 <= acq_bank_data[acq_even_bank_s2*ACC_WORD_W+:ACC_WORD_W] & acq_old_mask;
+    acq_odd_old_s3  <= acq_bank_data[{acq_even_bank_s2[BANK_SEL_W-1:1], !acq_even_bank_s2[0]}*ACC_WORD_W+:ACC_WORD_W] & acq_old_mask;
+  end
+
+  // add
+  always @(posedge clk) begin
+    acq_sums_s4 <= {
+      add_wide(acq_odd_old_s3[ACC_WIDTH+:ACC_WIDTH], acq_samples_s3[3*SAMPLE_W+:SAMPLE_W]),
+      add_wide(acq_odd_old_s3[0+:ACC_WIDTH], acq_samples_s3[2*SAMPLE_W+:SAMPLE_W]),
+      add_wide(acq_even_old_s3[ACC_WIDTH+:ACC_WIDTH], acq_samples_s3[SAMPLE_W+:SAMPLE_W]),
+      add_wide(acq_even_old_s3[0+:ACC_WIDTH], acq_samples_s3[0+:SAMPLE_W])
+    };
+  end
+
+  // saturate
+  always @(posedge clk) begin
+    acq_even_word_s5 <= {
+      saturate(acq_sums_s4[1*(ACC_WIDTH+1)+:ACC_WIDTH+1]), saturate(acq_sums_s4[0+:ACC_WIDTH+1])
+    };
+    acq_odd_word_s5 <= {
+      saturate(acq_sums_s4[3*(ACC_WIDTH+1)+:ACC_WIDTH+1]),
+      saturate(acq_sums_s4[2*(ACC_WIDTH+1)+:ACC_WIDTH+1])
+    };
   end
 
   // sticky saturation of the frame
   // The first symbol only writes, so it clears the flag and no later symbol
   // of the frame can. The flag holds until the next frame's first symbol.
-  wire sat_s2 = overflows(even_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[SAMPLE_W+:SAMPLE_W]) ||
-      overflows(even_old[0+:ACC_WIDTH], samples_s2[0+:SAMPLE_W]) ||
-      overflows(odd_old[ACC_WIDTH+:ACC_WIDTH], samples_s2[3*SAMPLE_W+:SAMPLE_W]) ||
-      overflows(odd_old[0+:ACC_WIDTH], samples_s2[2*SAMPLE_W+:SAMPLE_W]);
+  wire acq_sat_s4 = overflows(
+      acq_sums_s4[0+:ACC_WIDTH+1]
+  ) || overflows(
+      acq_sums_s4[1*(ACC_WIDTH+1)+:ACC_WIDTH+1]
+  ) || overflows(
+      acq_sums_s4[2*(ACC_WIDTH+1)+:ACC_WIDTH+1]
+  ) || overflows(
+      acq_sums_s4[3*(ACC_WIDTH+1)+:ACC_WIDTH+1]
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_sat <= 1'b0;
-    end else if (en_s2 && first_s2) begin
-      acc_sat <= 1'b0;
-    end else if (en_s2 && sat_s2) begin
-      acc_sat <= 1'b1;
+      acq_acc_sat <= 1'b0;
+    end else if (acq_en_s4 && acq_first_s4) begin
+      acq_acc_sat <= 1'b0;
+    end else if (acq_en_s4 && acq_sat_s4) begin
+      acq_acc_sat <= 1'b1;
     end
   end
 
   genvar bank;
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire own_read = en_s1 && !first_s1 && ((even_bank_s1 == bank) || (odd_bank_s1 == bank));
-      wire own_write = en_s3 && ((even_bank_s3 == bank) || ((even_bank_s3 ^ 4'd1) == bank));
-      wire read_en = acc_engine ? fft_acc_rd_en : own_read;
-      wire [BANK_AW-1:0] read_addr = acc_engine ? fft_acc_rd_addr[bank*BANK_AW+:BANK_AW] : addr_s1;
+      wire acq_own_read = acq_en_s1 && !acq_first_s1 && ((acq_even_bank_s1 == bank) || (acq_odd_bank_s1 == bank));
+      wire acq_own_write = acq_en_s5 && ((acq_even_bank_s5 == bank) || ((acq_even_bank_s5 ^ 4'd1) == bank));
+      wire acq_read_en = acq_acc_engine ? fft_acc_rd_en : acq_own_read;
+      wire [BANK_AW-1:0] acq_read_addr = acq_acc_engine ? fft_acc_rd_addr[bank*BANK_AW+:BANK_AW] : acq_addr_s1;
 
       sfu_ram_1r1w #(
           .DEPTH(BANK_DEPTH),
           .WIDTH(ACC_WORD_W)
       ) u_bank (
           .clk(clk),
-          .rd_en(read_en),
-          .rd_addr(read_addr),
-          .rd_data(bank_data[bank*ACC_WORD_W+:ACC_WORD_W]),
-          .wr_en(own_write),
-          .wr_addr(addr_s3),
-          .wr_data((even_bank_s3 == bank) ? even_word_s3 : odd_word_s3)
+          .rd_en(acq_read_en),
+          .rd_addr(acq_read_addr),
+          .rd_data(acq_bank_data[bank*ACC_WORD_W+:ACC_WORD_W]),
+          .wr_en(acq_own_write),
+          .wr_addr(acq_addr_s5),
+          .wr_data((acq_even_bank_s5 == bank) ? acq_even_word_s5 : acq_odd_word_s5)
       );
 
-      assign acc_bank_rd[bank] = own_read;
-      assign acc_bank_wr[bank] = own_write;
+      assign acq_acc_bank_rd[bank] = acq_own_read;
+      assign acq_acc_bank_wr[bank] = acq_own_write;
     end
   endgenerate
 
-  assign acq_acc_rd_data = bank_data;
-  assign acc_pending = en_s1 || en_s2 || en_s3;
+  assign acq_acc_rd_data = acq_bank_data;
+  assign acq_acc_pending = acq_en_s1 || acq_en_s2 || acq_en_s3 || acq_en_s4 || acq_en_s5;
 
 endmodule

@@ -19,7 +19,7 @@ localparam ACQ_CORR_W = ACQ_HALF_W + 1;
 localparam ACQ_MAG_W = ACQ_CORR_W + 1;
 
 // detection
-localparam ACQ_FLOOR_SUM_W = ACQ_MAG_W + ACQ_PHASE_W;
+localparam ACQ_SYM_CFG_W = 4;
 localparam ACQ_FACTOR_FRAC = 4;
 localparam ACQ_THR_W = ACQ_MAG_W + 4;
 localparam ACQ_DET_DEFAULT = 3;
@@ -47,6 +47,7 @@ localparam ACQ_WORD_SAMPLES = 8;
 localparam ACQ_DLY_DEPTH = FFT_N / 4;
 localparam ACQ_DLY_AW = LOG2N - 2;
 localparam ACQ_DLY_CW = LOG2N + 1;
+localparam ACQ_DLY_TURN_W = 2;
 localparam ACQ_QUEUE_DEPTH = 20;
 localparam ACQ_QUEUE_CW = 5;
 localparam ACQ_QUEUE_REFILL = 10;
@@ -54,7 +55,7 @@ localparam ACQ_DEC_SAMPLES = 64;
 localparam ACQ_MARGIN_SAMPLES = 48;
 
 // frame timing in cycles and symbols
-localparam ACQ_NCO_SETTLE = 32;
-localparam ACQ_ACC_DRAIN = 4;
+localparam ACQ_NCO_SETTLE = 16;
+localparam ACQ_ACC_DRAIN = 6;
 localparam ACQ_TIMEOUT_SYMBOLS = 1024;
 localparam ACQ_ACC_MAX = 1024;
