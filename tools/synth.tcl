@@ -33,6 +33,13 @@ foreach file [list_sources rtl/sfu.f] {
 set_thread_count $threads
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 set_design_rules -same_polarity
+
+# For the figures per unit the units keep their borders but are built in
+# place as one design. The sign-off netlist stays flat.
+set keep_units [info exists ::env(SYNTH_KEEP_UNITS)]
+if {$keep_units} {
+  set_keep_hierarchy -in_place sfu_fe sfu_acq sfu_fft sfu_fpd sfu_tsu sfu_rng sfu_trk sfu_host
+}
 read_rtl -top sfu_top -include rtl/include -define SFU_ASAP7_MACROS -ignore_assertions $sources
 link_design
 read_sdc syn/sfu_top.sdc
@@ -45,6 +52,9 @@ set_timing_derate -late 1.05
 synthesize -stages $out/stages
 write_netlist $out/sfu_top.v
 report_cell_usage -flat > $out/stat.txt
+if {$keep_units} {
+  report_cell_usage > $out/stat_units.txt
+}
 
 set report [open $out/timing.txt w]
 puts $report "worst setup slack [worst_slack -max]"
