@@ -86,7 +86,7 @@ synth:
 	$(SYNTH) $(BUILD)/synth
 
 $(BUILD)/synth/sfu_top.v: $(shell cat $(RTL_F) $(filter %.f,$(shell cat $(RTL_F))) 2>/dev/null | grep -v '^[+-]') syn/sfu_top.sdc
-	SYNTH_ESTIMATE=warn $(SYNTH) $(BUILD)/synth
+	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(BUILD)/synth
 
 # layout at both corners, its figures, and the routed netlist against the RTL
 PNR_DIR = $(BUILD)/pnr
@@ -94,7 +94,7 @@ PNR_RESULTS = $(PNR_DIR)/results/asap7/sfu_top/base
 ROUTED = $(PNR_RESULTS)/6_final.v
 
 pnr:
-	SYNTH_ESTIMATE=warn $(SYNTH) $(BUILD)/synth
+	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(BUILD)/synth
 	$(PNR_FLOW) $(BUILD)/synth/sfu_top.v $(PNR_DIR)
 	python3 syn/pnr_report.py $(PNR_DIR)
 	$(EQUIV) $(ROUTED) $(BUILD)/synth/stages $(BUILD)/equiv/routed
