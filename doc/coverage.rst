@@ -231,7 +231,7 @@ Some cases have no bin, because no run can reach them. Kused cannot be
 1,024, because the marker time-out comes 1,024 symbols after detection and
 the carrier estimate takes K + 2 of them. Commands in flight stop at eight,
 the ranging unit's slot count. A burst at one command every 10 cycles sees
-its results after about 80 cycles, so the tracker's twelve slots are never
+its results after about 80 cycles, so the tracker's eight slots are never
 all taken from the ports. Three results pushed in one cycle are checked by
 ``fifo_corners``, but the TX push is not visible to the monitor, so only
 RX and tracker pushes are counted.
