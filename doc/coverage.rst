@@ -230,9 +230,8 @@ checkers was hit, so ``dv/coverage/unhit_bins.txt`` holds no entry.
 Some cases have no bin, because no run can reach them. Kused cannot be
 1,024, because the marker time-out comes 1,024 symbols after detection and
 the carrier estimate takes K + 2 of them. Commands in flight stop at eight,
-the ranging unit's slot count. A burst at one command every 10 cycles sees
-its results after about 80 cycles, so the tracker's eight slots are never
-all taken from the ports. Three results pushed in one cycle are checked by
+the ranging unit's slot count, and the tracker's slots are not binned
+because the ports do not show them. Three results pushed in one cycle are checked by
 ``fifo_corners``, but the TX push is not visible to the monitor, so only
 RX and tracker pushes are counted.
 

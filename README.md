@@ -7,7 +7,7 @@ through a memory-based 1,024-point FFT, time-stamps the first path to 1/64
 sample, launches transmissions at exact times, computes double-sided
 two-way ranging and predicts the range of up to eight controllers at the
 host's presentation time. It is Verilog-2005 for ASAP7 at 500 MHz, with a
-class-based SystemVerilog testbench.
+class-based SystemVerilog testbench. This is release 1.0.
 
 ```
  ADC 2x(I,Q)x8b --> FE --> ACQ --------------------> FFT --> FPD --> TSU --> RNG --> TRK
@@ -31,7 +31,8 @@ class-based SystemVerilog testbench.
   marker detection, lost-lock, marker time-out and short-preamble exits, a
   delay buffer whose read side applies one-sample slips from the predicted
   drift, and a 16-bank saturating accumulator with two read-modify-writes
-  per cycle.
+  per cycle and a sticky saturation flag per frame, reported in the RX
+  result and the CIR header.
 - Correlation engine: 16 banks with an XOR bank function, eight radix-2
   butterflies, a rotation and XOR swap crossbar, back-to-back passes with
   the idle cycles the pipeline needs, a fixed scaling schedule, and the code
@@ -43,7 +44,8 @@ class-based SystemVerilog testbench.
   the first path, exact-time TX launch on cycle, lane and 6-bit fine delay,
   late and busy refusal, receiver suspension, and tagged timestamp buffers.
 - Ranging and tracker: the asymmetric DS-TWR formula with the
-  accumulation-centre drift term, a pipelined multiplier and divider, one
+  accumulation-centre drift term, a pipelined multiplier, pools of shared
+  radix-4 dividers (three for ranging, five for the tracker), one
   command every ten cycles, a range and rate filter per controller with
   host-set gains, aging across the wrap of system time, and predictions at
   the presentation time captured with each command.
@@ -64,10 +66,12 @@ The specification of the ports and registers is `doc/interface.rst`, and
 | `dv/unit/` | unit testbenches |
 | `dv/models/` | channel, ADC, remote device and pulse shaper models in C |
 | `dv/formal/` | SymbiYosys proofs of the correlation engine's schedule |
+| `dv/mutants/` | the mutant table, its draw and run scripts and the equivalence proofs |
+| `dv/gl/` | gate-level testbench wrappers |
 | `dv/tests/cases/` | test inputs the project generates |
 | `dv/tests.txt` | every simulation run of the regression |
 | `doc/` | specification and design description |
-| `syn/` | timing constraints and the layout flow configuration |
+| `syn/` | timing constraints, the layout flow configuration and its report script |
 | `sw/` | C register header |
 | `tools/` | tool wrappers; `tools/README.rst` says which tool runs each step |
 
@@ -83,16 +87,21 @@ calls it.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and the seven builds of the top-level sweep |
 | `make elab` | synthesis reads the whole design of each of those builds and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | the unit and top-level runs of `dv/tests.txt`, in parallel |
-| `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
+| `make test` | the unit and top-level runs of `dv/tests.txt`, directed and constrained-random, in parallel |
 | `make formal` | the engine's bank-conflict and pass-order proofs |
-| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
-| `make coverage` | line and branch coverage of `rtl/` and the top-level covergroup bins, with Verilator |
-| `make synth` | synthesis of the default build at the slow corner |
+| `make mutants` | the 38 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the proofs of those that cannot change an output |
+| `make coverage` | line and branch coverage of `rtl/` and every covergroup bin of the top-level testbench, with Verilator |
+| `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
+| `make synth` | synthesis of the default build at the slow corner, with the cells and area of each unit |
+| `make pnr` | synthesis, place and route at the WC and BC corners, the sign-off figures, and the routed netlist against the RTL |
+| `make equiv` | the synthesized netlist against the RTL |
+| `make gl-exchange` | an exchange with a ranging result on the synthesized netlist with the kit's cell models |
+| `make gl-reset` | the synthesized netlist started from unknown values, with every control output known after reset |
 
-`make accuracy` and `make synth` run outside `make check`. Every tool that is
-not an open one is called from `tools/`, whose `README.rst` names the tool
-and version of each step.
+`make accuracy`, `make synth`, `make pnr`, `make equiv` and the gate-level
+targets run outside `make check`. Every tool that is not an open one is
+called from `tools/`, whose `README.rst` names the tool and version of each
+step.
 
 ## Measured results
 
@@ -101,47 +110,91 @@ accumulator) unless a size is given.
 
 | Target | Requirement | Measured | Make target (run) |
 |---|---|---|---|
-| RMS range error, 1,000 exchanges, 10 dB per-sample SNR, 64 accumulated symbols, ±20 ppm, first path 6 dB below an echo 2 ns later | ≤ 5 cm | 1.14 cm | `make accuracy` |
-| Correlation engine, end of accumulation to last CIR write | ≤ 1,600 cycles | 1,417 cycles | `make test` (`fft_unit_1024`) |
-| CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 256 to 1,024 | ≥ 45 dB SQNR | ≥ 61.8 dB | `make test` (`fft_unit_*`, `fft_channel_*`) |
-| RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,243 cycles (643 at N = 256, 1,156 at 512) | `make test` (`rx_latency_*`) |
+| RMS range error, 1,000 exchanges, 10 dB per-sample SNR, 64 accumulated symbols, ±20 ppm, first path 6 dB below an echo 2 ns later | ≤ 5 cm | 1.10 cm | `make accuracy` |
+| Correlation engine, end of accumulation to last CIR write | ≤ 1,600 cycles | 1,420 cycles | `make test` (`fft_unit_1024`) |
+| CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 64 to 1,024, clipped accumulations included | ≥ 45 dB SQNR | ≥ 61.8 dB | `make test` (`fft_unit_*`, `fft_channel_*`) |
+| RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | RX_LAT | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
-| Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 170 cycles | `make test` (`predict_latency_*`) |
-| Line and branch coverage of `rtl/` | ≥ 90 % | 99.6 % lines, 99.5 % branches | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | 26 killed, 4 proved equivalent, none waived | `make mutants` |
-| FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128, 256; pass order bounded (491 to 1,045 cycles) | `make formal` |
-| Setup at the slow corner, 2.0 ns | met | missed by 14 ps (layout estimate, 5 % late derate) | `make synth` |
+| Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | PRED_LAT | `make test` (`predict_latency_*`) |
+| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | COV | `make coverage` |
+| Mutants killed or proved equivalent | every one, at most two waived | MUT | `make mutants` |
+| FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
+| Setup at the slow corner, 2.0 ns, synthesis | met | met by 67 ps (layout estimate), worst +47 ps before repair | `make synth` |
+| Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +259.8 ps and hold +32.0 ps, BC setup +715.0 ps and hold +3.3 ps, no unrouted net, no router DRC | `make pnr` |
+| Routed netlist equal to the RTL | proved | EQ_ROUTED | `make pnr` |
+| Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist | `make gl-exchange`, `make gl-reset` |
 
-`make synth` gives 262,982 cells, 56,070 of them registers, and
-51,454 µm², with 37 macros (36 register files for the accumulator, the FFT
+`make synth` gives 285,456 cells, 68,879 of them registers, and
+55,766 µm², with 37 macros (36 register files for the accumulator, the FFT
 memory and the code spectrum, and one one-port RAM for the delay buffer).
+Its second run keeps the unit borders and builds the units in place, which
+gives these figures per unit (290,029 cells in all, area with the macros):
+
+| Unit | Cells | Area (µm²) |
+|---|---|---|
+| `sfu_fe` | 7,992 | 1,218.7 |
+| `sfu_acq` | 58,013 | 16,429.0 |
+| `sfu_fft` | 89,237 | 17,620.8 |
+| `sfu_fpd` | 35,103 | 5,426.6 |
+| `sfu_tsu` | 11,119 | 1,883.0 |
+| `sfu_rng` | 21,833 | 3,448.4 |
+| `sfu_trk` | 45,957 | 7,014.2 |
+| `sfu_host` | 20,762 | 3,070.1 |
+
+The routed block has 329,733 standard cells in 47,614 µm² of cell area and
+37 macros in 11,220 µm², in a core of 139,879 µm² (`make pnr`). It was laid
+out whole, on the first attempt, with no hold margin. `tools/logs/` keeps
+the verdict lines of that run.
+
+The shared divider pools replaced one divider per slot. Each unit
+synthesized alone, the ranging unit went from 23,186 to 21,872 cells and
+the tracker from 44,697 to 45,762 cells. The pool saved about 4,600 cells in
+the tracker and let it drop from 12 slots to 8, but the operand copies and
+narrower digit products that the tracker loop then needed to meet the clock
+took about 5,700 back.
 
 ## Known issues
 
-- Setup at the slow corner misses by 14 ps in `make synth` (layout
-  estimate with a 5 % late derate; the best figure after two rounds of RTL
-  fixes was 43 ps of slack on the previous RTL, and the figure moves by
-  50 to 100 ps from one build to the next). The tool's path report, timed
-  before repair, shows a worst slack of −243 ps in the butterflies'
-  partial products and negative paths in the detector's threshold
-  products. One more multiplier stage in the butterfly (seven to eight
-  cycles of pipeline) is the next step.
-- Hold at the fast corner reads −22 ps on the synthesized netlist with
-  ideal clocks. Hold is repaired after clock tree synthesis, which has not
-  been run.
-- Place and route (`make pnr`), the equivalence check of the routed
-  netlist and the gate-level run from an unknown state have not been run.
-- The pass-order proofs of the correlation engine are bounded (491 to
-  1,045 cycles on scripted frames, 64 or 100 cycles with free inputs); only
-  the bank-conflict proof is unbounded.
-- The engine's testbench runs on symbols accumulated from the channel
-  model at N = 256 and 1,024 only, and none of those cases saturates the
-  accumulator.
-- The tracker holds a rate-gain divider in each of its 12 command slots,
-  about 42,000 cells, to take a command every ten cycles. A pipelined
-  divider would be smaller. The ranging unit's slots repeat the same slot
-  and divider control, which one shared module could serve.
-- `make coverage` leaves out 14 top-level runs of `dv/tests.txt` to stay
-  near ten minutes; `python3 dv/scripts/coverage.py --all` runs them.
-- Saturation of the accumulator is not reported at the ports; the CIR
-  header carries only the engine's saturation flag.
+- Synthesis meets 2.0 ns by 67 ps by its layout estimate, short of the
+  200 ps that was aimed for to leave room for layout (`make synth`). Two
+  rounds of RTL fixes brought it from a 14 ps miss to this figure, and the
+  routed block closes with 259.8 ps at the slow corner (`make pnr`). Paths
+  still under 200 ps before repair include the front end's DC loop, a
+  one-cycle feedback (125 to 199 ps), the derotator's high partial
+  products (116 to 190 ps), the timestamp unit's transmit flags, which reach
+  `STATUS`, the code guard and `pslverr` without a register (about 147 ps
+  at `prdata`), and the result FIFO's writes (about 190 ps). The figures
+  move by 50 to 100 ps from one build to the next.
+- Hold at the fast corner after layout is +3.3 ps (`make pnr`). It is
+  positive, with no hold margin set in the flow.
+- The equivalence job runs with the checker's glitch rule on clocks and
+  clears turned off, because with it on the checker gives no answer at the
+  flop of the reset synchronizer. Glitches on the clock and the
+  synchronized reset are therefore not checked. An x of the RTL is taken
+  as a don't-care.
+- The gate-level exchange reads probe nets inside the top, so the netlist
+  runs beside an RTL copy of the top that supplies them. Every port of the
+  netlist is compared with that copy in every cycle.
+- The pass-order proofs of the correlation engine are bounded (scripted
+  frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles);
+  only the bank-conflict proof is unbounded.
+- With a first path 3 to 6 dB below its echo at N = 512, the detector
+  sometimes reports a path about 20 samples early, because a correlation
+  sidelobe there rises above the fraction of the peak that the threshold
+  uses. This follows the specified rule, and the random runs bound such
+  RX timestamps by the search-back window (`random_n512_c2_weak_first`).
+- A rise of the noise level while the receiver searches (a channel SNR
+  step from 20 to 10 dB) can give a false detection that ends as
+  `RX_LOST_LOCK`, after which the receiver searches again. The noise floor
+  adapts only as fast as its running mean. `rx_mix` changes the channel
+  with the receiver off.
+- The proofs of mutants m36 and m37 start unreset registers and RAM words
+  at zero in both copies, and the proof of m40 covers the two RAM sizes of
+  the front end's RAM benches, not every size the design instantiates.
+- The functional coverage monitor cannot see the TX push into the result
+  FIFO, so three pushes in one cycle have no bin (`fifo_corners` checks
+  that case). A soft reset's receive state and a refused code write's
+  guard source are binned only when the test read `STATUS` in the 64
+  cycles before.
+- `make coverage` builds five of the top-level parameter sets to stay near
+  ten minutes; `python3 dv/scripts/coverage.py --all` builds every set.
