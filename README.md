@@ -113,15 +113,15 @@ accumulator) unless a size is given.
 | RMS range error, 1,000 exchanges, 10 dB per-sample SNR, 64 accumulated symbols, ±20 ppm, first path 6 dB below an echo 2 ns later | ≤ 5 cm | 1.10 cm | `make accuracy` |
 | Correlation engine, end of accumulation to last CIR write | ≤ 1,600 cycles | 1,420 cycles | `make test` (`fft_unit_1024`) |
 | CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 64 to 1,024, clipped accumulations included | ≥ 45 dB SQNR | ≥ 61.8 dB | `make test` (`fft_unit_*`, `fft_channel_*`) |
-| RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | RX_LAT | `make test` (`rx_latency_*`) |
+| RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
-| Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | PRED_LAT | `make test` (`predict_latency_*`) |
+| Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 128 cycles | `make test` (`predict_latency_*`) |
 | Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | COV | `make coverage` |
-| Mutants killed or proved equivalent | every one, at most two waived | MUT | `make mutants` |
+| Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 67 ps (layout estimate), worst +47 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +259.8 ps and hold +32.0 ps, BC setup +715.0 ps and hold +3.3 ps, no unrouted net, no router DRC | `make pnr` |
-| Routed netlist equal to the RTL | proved | EQ_ROUTED | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved, with the 37 macros compared at their pins | `make pnr` |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist | `make gl-exchange`, `make gl-reset` |
 
 `make synth` gives 285,456 cells, 68,879 of them registers, and
