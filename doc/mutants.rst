@@ -436,7 +436,8 @@ signal pairs of the derotator unproven in the correspondence.
 * m40: the padding bits of the last register-file slice are written but
   never read back, since ``rd_data`` takes only the low ``WIDTH`` bits. The
   fault exists only with ``SFU_ASAP7_MACROS``, which no simulation defines.
-  The miter runs with the macro models at the two configurations of the
-  front-end RAM benches that map onto macros (64x48 in one slice and 128x70
-  in two). The 32x100 bench is kept in flops, where the fault line is not
-  built.
+  The miter runs with the macro models at the shapes of the engine's and
+  the accumulator's banks at N = 1,024 (64x48 and 64x40, one slice each),
+  about two minutes each. A two-slice shape (128x70) also passed once but
+  took about 19 minutes, too long for every run of the table, so it is not
+  in the set. RAMs that are kept in flops do not build the fault line.
