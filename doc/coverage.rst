@@ -134,9 +134,9 @@ matches no coverage point is reported so that it can be removed.
 Figures
 -------
 
-The figures below were measured by ``make coverage JOBS=2``, which runs
-the script with its defaults on two cores, on 81 runs in 29 builds and with
-the exclusions above. Each cell gives the covered count over the total.
+The figures below were measured by ``make coverage`` within ``make check``
+on 8 cores, with the exclusions above. Each cell gives the covered count
+over the total.
 
 .. list-table::
    :header-rows: 1
@@ -146,38 +146,38 @@ the exclusions above. Each cell gives the covered count over the total.
      - Lines
      - Branches
    * - acq
-     - 686 / 693 (99.0 %)
-     - 229 / 230 (99.6 %)
+     - 849 / 856 (99.2 %)
+     - 275 / 276 (99.6 %)
    * - common
-     - 13 / 13 (100 %)
-     - 10 / 10 (100 %)
+     - 95 / 95 (100 %)
+     - 60 / 60 (100 %)
    * - fe
-     - 434 / 435 (99.8 %)
-     - 54 / 54 (100 %)
+     - 534 / 535 (99.8 %)
+     - 70 / 70 (100 %)
    * - fft
-     - 661 / 664 (99.5 %)
-     - 169 / 171 (98.8 %)
-   * - fpd
-     - 464 / 464 (100 %)
-     - 159 / 160 (99.4 %)
-   * - host
-     - 425 / 426 (99.8 %)
-     - 136 / 137 (99.3 %)
-   * - rng
-     - 179 / 179 (100 %)
-     - 87 / 87 (100 %)
-   * - trk
-     - 329 / 329 (100 %)
+     - 776 / 776 (100 %)
      - 172 / 172 (100 %)
+   * - fpd
+     - 608 / 608 (100 %)
+     - 175 / 176 (99.4 %)
+   * - host
+     - 528 / 529 (99.8 %)
+     - 167 / 168 (99.4 %)
+   * - rng
+     - 143 / 143 (100 %)
+     - 73 / 73 (100 %)
+   * - trk
+     - 357 / 357 (100 %)
+     - 188 / 188 (100 %)
    * - tsu
-     - 292 / 294 (99.3 %)
-     - 82 / 82 (100 %)
+     - 301 / 303 (99.3 %)
+     - 87 / 88 (98.9 %)
    * - ``sfu_top``
      - 2 / 2 (100 %)
      - 4 / 4 (100 %)
    * - Total
-     - 3,485 / 3,499 (99.6 %)
-     - 1,102 / 1,107 (99.5 %)
+     - 4,193 / 4,204 (99.7 %)
+     - 1,271 / 1,275 (99.7 %)
 
 Every one of the 493 covergroup bins and of the 16 cover properties of the
 checkers was hit, so ``dv/coverage/unhit_bins.txt`` holds no entry.

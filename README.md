@@ -116,7 +116,7 @@ accumulator) unless a size is given.
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
 | Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 128 cycles | `make test` (`predict_latency_*`) |
-| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | COV | `make coverage` |
+| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 67 ps (layout estimate), worst +47 ps before repair | `make synth` |
@@ -189,8 +189,9 @@ took about 5,700 back.
   adapts only as fast as its running mean. `rx_mix` changes the channel
   with the receiver off.
 - The proofs of mutants m36 and m37 start unreset registers and RAM words
-  at zero in both copies, and the proof of m40 covers the two RAM sizes of
-  the front end's RAM benches, not every size the design instantiates.
+  at zero in both copies, and the proof of m40 covers the bank shapes of
+  the engine and the accumulator at N = 1,024, not every RAM shape of the
+  swept builds.
 - The functional coverage monitor cannot see the TX push into the result
   FIFO, so three pushes in one cycle have no bin (`fifo_corners` checks
   that case). A soft reset's receive state and a refused code write's
