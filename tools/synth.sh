@@ -24,6 +24,7 @@ if [[ ${SYNTH_UNITS:-1} == 1 ]]; then
   SYNTH_KEEP_UNITS=1 gatesyn tools/synth.tcl "$out/units" "$(nproc)" "${libs[@]}" >"$out/units/synth.log" 2>&1
   awk '/^=== sfu_/ { unit = $2 } unit != "" && / cells$/ { printf "%-10s %8d cells %10.1f um2\n", unit, $1, $2; unit = "" }' \
     "$out/units/stat_units.txt" >"$out/units.txt"
+  [[ $(wc -l <"$out/units.txt") -ge 9 ]] || { echo "synth: missing figures per unit"; exit 1; }
 fi
 
 # hold at the fast corner
@@ -50,9 +51,6 @@ sta -no_init -exit "$out/hold.tcl" >"$out/hold.txt" 2>&1 || echo "synth: hold ti
 for file in sfu_top.v stat.txt timing.txt hold.txt; do
   [[ -s $out/$file ]] || { echo "synth: missing $out/$file"; exit 1; }
 done
-if [[ ${SYNTH_UNITS:-1} == 1 ]]; then
-  [[ $(wc -l <"$out/units.txt") -ge 9 ]] || { echo "synth: missing figures per unit"; exit 1; }
-fi
 grep -q "worst setup slack" "$out/timing.txt" || { echo "synth: no slack in the timing report"; exit 1; }
 
 # The verdict is the slack of the whole design by the layout estimate and the
