@@ -46,6 +46,24 @@ int sfu_model_clip_count(void);
 void sfu_model_signal(double t_phys, double *re, double *im);
 double sfu_model_adc_mean(double value, double sigma);
 
+/* second antenna, half a wavelength from the first. A path at angle theta
+   reaches B sooner than A by half a wavelength times sin(theta), so B leads
+   A by pi*sin(theta), and the angle block's raw phase (B against A) grows
+   with theta. Path 0 is the line of sight and reflections follow in the
+   order they were added. */
+void sfu_model_set_path_angle(int path, double angle_rad, double rate_rad_per_s);
+void sfu_model_set_antenna_b(double phase_rad, double gain_db, double dc_i,
+                             double dc_q);
+void sfu_model_adc_pair_b(long long t_phys, int *i0, int *q0, int *i1,
+                          int *q1);
+int sfu_model_clip_count_b(void);
+void sfu_model_signal_b(double t_phys, double *re, double *im);
+int sfu_model_path_count(void);
+double sfu_model_path_angle(int path, double t_phys);
+double sfu_model_path_phase_b(int path, double t_phys);
+double sfu_model_path_delay_b(int path, double t_phys);
+double sfu_model_marker_end_phys(void);
+
 /* check result codes */
 #define SFU_SHAPER_OK 0
 #define SFU_SHAPER_OFF_GRID 1

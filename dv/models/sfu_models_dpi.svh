@@ -90,3 +90,43 @@ import "DPI-C" function real sfu_model_adc_mean(
   input real value,
   input real sigma
 );
+
+// second antenna
+import "DPI-C" function void sfu_model_set_path_angle(
+  input int path,
+  input real angle_rad,
+  input real rate_rad_per_s
+);
+import "DPI-C" function void sfu_model_set_antenna_b(
+  input real phase_rad,
+  input real gain_db,
+  input real dc_i,
+  input real dc_q
+);
+import "DPI-C" function void sfu_model_adc_pair_b(
+  input longint t_phys,
+  output int i0,
+  output int q0,
+  output int i1,
+  output int q1
+);
+import "DPI-C" function int sfu_model_clip_count_b();
+import "DPI-C" function void sfu_model_signal_b(
+  input  real t_phys,
+  output real re,
+  output real im
+);
+import "DPI-C" function int sfu_model_path_count();
+import "DPI-C" function real sfu_model_path_angle(
+  input int path,
+  input real t_phys
+);
+import "DPI-C" function real sfu_model_path_phase_b(
+  input int path,
+  input real t_phys
+);
+import "DPI-C" function real sfu_model_path_delay_b(
+  input int path,
+  input real t_phys
+);
+import "DPI-C" function real sfu_model_marker_end_phys();
