@@ -113,6 +113,36 @@ The noise comes from a xoshiro256** generator and the Box-Muller
 transform, seeded by ``sfu_model_init``. The same seed and the same calls
 give the same sample stream.
 
+Second antenna
+--------------
+
+The angle-of-arrival block needs a second antenna, B, half a wavelength of
+the 6.5 GHz carrier (23 mm) from antenna A. Every path has an angle θ
+against the broadside of the pair, and a positive angle points towards B. A
+path at θ reaches B sooner than A by half a wavelength times sin θ, which is
+4.92·sin θ units, so B's samples lead A's by that time and by the carrier
+phase π·sin θ. The phase of B against A, which is the raw phase the block
+reports, therefore grows with θ. For example, a path at 30 degrees gives
+B 0.5·π ahead of A, and its raw phase is 16,384 plus the chain offset.
+
+The angle moves like the distance: it is ``angle_rad + rate·t``, with t in
+seconds of phys time. The paths capture their angles with the rest of the
+frame when it is scheduled. Antenna A is the reference point of the
+geometry, so its samples do not depend on the angles at all.
+
+Antenna B's receive chain adds a phase offset and a gain in dB to
+everything it receives, then its own DC offsets, and it rounds and clips
+like A's ADC. Its noise has A's level before the chain gain and comes from
+a second xoshiro256** generator, seeded from the seed through a fixed
+mask. Antenna A's generator is drawn exactly as before, so A's stream for a
+seed is the same whether B is used or not, and the baseband's tests see no
+change. Every call of ``sfu_model_adc_pair_b`` takes two noise draws from
+B's generator, so B's stream depends on the calls made for B alone.
+
+Call ``sfu_model_adc_pair_b`` with the same times as ``sfu_model_adc_pair``
+and in the same cycle, because a frame is dropped once either stream has
+run one chip past its end.
+
 Pulse shaper check
 ------------------
 
@@ -189,6 +219,25 @@ Function                           Arguments and effect
                                    baseband before the ADC.
 ``sfu_model_adc_mean``             ``value, sigma``. Mean ADC code of one component of
                                    ``value`` under Gaussian noise of ``sigma``, clipped.
+``sfu_model_set_path_angle``       ``path, angle_rad, rate_rad_per_s``. Sets the angle of
+                                   path ``path`` (0 is the line of sight) and its rate.
+``sfu_model_set_antenna_b``        ``phase_rad, gain_db, dc_i, dc_q``. Sets B's chain
+                                   phase and gain and its ADC's DC offsets.
+``sfu_model_adc_pair_b``           ``t_phys``, then outputs ``i0, q0, i1, q1``. Antenna
+                                   B's ADC codes at ``t`` and ``t + 64``.
+``sfu_model_clip_count_b``         B's I and Q codes clipped since ``sfu_model_init``.
+``sfu_model_signal_b``             ``t_phys`` (real), then outputs ``re, im``. Noiseless
+                                   baseband at B before its ADC.
+``sfu_model_path_count``           Paths set now.
+``sfu_model_path_angle``           ``path, t_phys`` (real). True angle of the path then.
+``sfu_model_path_phase_b``         ``path, t_phys`` (real). Ideal phase of B against A
+                                   for the path, π·sin θ in -π to π, chain phase not
+                                   included.
+``sfu_model_path_delay_b``         ``path, t_phys`` (real). Arrival at B minus arrival
+                                   at A, in units.
+``sfu_model_marker_end_phys``      End of the last remote frame's marker symbol at A's
+                                   ADC port on the line of sight, one chip after its
+                                   last chip.
 =================================  =====================================================
 
 ``sfu_model_init`` restores these defaults.
@@ -204,6 +253,8 @@ paths              line of sight, 0 dB, phase 0
 ADC                DC 0 and 0, amplitude 40 LSB
 antenna delays     0 and 0
 code               all chips 0
+path angles        0 rad, not moving
+antenna B chain    0 rad, 0 dB, DC 0 and 0
 =================  ===========================
 
 Self-test
@@ -222,6 +273,15 @@ with its distance. The shaper check accepts a correct frame and rejects
 a one-sample shift, a wrong fine delay, a wrong marker sign, a missing
 marker symbol and a stray pulse. The program also times the ADC call,
 which takes about 0.4 µs per cycle with one frame and two paths.
+
+For antenna B, a noiseless single path at five angles, chain phases and
+gains and at 0, ±20 and 7 ppm gives the phase π·sin θ plus the chain
+phase within 10^-4 rad before the ADC and 0.02 rad from the ADC codes,
+whose rounding repeats with the code. B's pulse peaks 4.92·sin θ units
+early, a turning path and a reflection at its own angle show their own
+phases, and B's noise has the set gain over A's and no correlation with
+it. A's stream for two seeds matches hashes taken from the models before
+B existed, with B's calls interleaved.
 
 The testbench ``dv/models/test/sfu_models_tb.sv`` (file list
 ``sfu_models_tb.f``) calls the models through the package and repeats

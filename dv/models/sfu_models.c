@@ -41,10 +41,16 @@
 #define NOISE_OFF_DB 150.0
 #define LATE_WARN_UNITS 64000000000.0
 
+/* second antenna, half a wavelength of the anchor's carrier away */
+#define HALF_WAVE_UNITS (0.5 / CARRIER_HZ / UNIT_SECONDS)
+#define B_SEED_MIX 0x6a09e667f3bcc909ULL
+
 typedef struct {
   double delay_units;
   double gain_re;
   double gain_im;
+  double angle;
+  double angle_rate;
 } path_t;
 
 typedef struct {
@@ -84,6 +90,8 @@ static int path_count = 1;
 static double path_delay_ns[MAX_PATHS];
 static double path_gain_db[MAX_PATHS];
 static double path_phase[MAX_PATHS];
+static double path_angle[MAX_PATHS];
+static double path_angle_rate[MAX_PATHS];
 
 static double dc_i = 0.0;
 static double dc_q = 0.0;
@@ -91,6 +99,11 @@ static double amplitude = 40.0;
 
 static int rx_delay = 0;
 static int tx_delay = 0;
+
+static double b_phase = 0.0;
+static double b_gain = 1.0;
+static double b_dc_i = 0.0;
+static double b_dc_q = 0.0;
 
 /* state */
 static uint64_t rng_state[4];
@@ -109,6 +122,8 @@ static double noise_sigma = 0.0;
 static double pulse_table[PULSE_TABLE_SIZE];
 static int pulse_table_ready = 0;
 static long clip_count = 0;
+static uint64_t rng_b_state[4];
+static long clip_count_b = 0;
 
 static pulse_t *pulses = NULL;
 static long pulse_count = 0;
@@ -119,20 +134,20 @@ static long chip_seen_capacity = 0;
 /* xoshiro256** */
 static uint64_t rotl(uint64_t x, int k) { return (x << k) | (x >> (64 - k)); }
 
-static uint64_t rng_next(void) {
-  uint64_t result = rotl(rng_state[1] * 5, 7) * 9;
-  uint64_t t = rng_state[1] << 17;
+static uint64_t rng_next(uint64_t *state) {
+  uint64_t result = rotl(state[1] * 5, 7) * 9;
+  uint64_t t = state[1] << 17;
 
-  rng_state[2] ^= rng_state[0];
-  rng_state[3] ^= rng_state[1];
-  rng_state[1] ^= rng_state[2];
-  rng_state[0] ^= rng_state[3];
-  rng_state[2] ^= t;
-  rng_state[3] = rotl(rng_state[3], 45);
+  state[2] ^= state[0];
+  state[3] ^= state[1];
+  state[1] ^= state[2];
+  state[0] ^= state[3];
+  state[2] ^= t;
+  state[3] = rotl(state[3], 45);
   return result;
 }
 
-static void rng_seed(uint64_t seed) {
+static void rng_seed(uint64_t *state, uint64_t seed) {
   int i;
 
   for (i = 0; i < 4; i++) {
@@ -141,18 +156,18 @@ static void rng_seed(uint64_t seed) {
     z = seed;
     z = (z ^ (z >> 30)) * 0xbf58476d1ce4e5b9ULL;
     z = (z ^ (z >> 27)) * 0x94d049bb133111ebULL;
-    rng_state[i] = z ^ (z >> 31);
+    state[i] = z ^ (z >> 31);
   }
 }
 
 /* uniform in (0, 1] */
-static double rng_uniform(void) {
-  return ((double)(rng_next() >> 11) + 1.0) * (1.0 / 9007199254740992.0);
+static double rng_uniform(uint64_t *state) {
+  return ((double)(rng_next(state) >> 11) + 1.0) * (1.0 / 9007199254740992.0);
 }
 
-static void rng_complex_normal(double *re, double *im) {
-  double radius = sqrt(-2.0 * log(rng_uniform()));
-  double angle = 2.0 * M_PI * rng_uniform();
+static void rng_complex_normal(uint64_t *state, double *re, double *im) {
+  double radius = sqrt(-2.0 * log(rng_uniform(state)));
+  double angle = 2.0 * M_PI * rng_uniform(state);
 
   *re = radius * cos(angle);
   *im = radius * sin(angle);
@@ -372,15 +387,85 @@ static void channel_signal(double t, double *re_out, double *im_out) {
   *im_out = im;
 }
 
-static int adc_code(double value) {
+/* noiseless baseband at antenna B. Every path arrives earlier than at A by
+   its own delay difference, which also shifts the frame's carrier offset,
+   and turns by pi*sin(angle); the chain then adds its phase and gain. */
+static double path_angle_at(const path_t *path, double t) {
+  return path->angle + path->angle_rate * t * UNIT_SECONDS;
+}
+
+static void channel_signal_b(double t, double *re_out, double *im_out) {
+  double re = 0.0;
+  double im = 0.0;
+  double chain_re = b_gain * cos(b_phase);
+  double chain_im = b_gain * sin(b_phase);
+  int f;
+
+  for (f = 0; f < MAX_FRAMES; f++) {
+    frame_t *fr = &frames[f];
+    int p;
+
+    if (!fr->active) {
+      continue;
+    }
+    if (t + HALF_WAVE_UNITS < fr->first_chip - PULSE_HALF_UNITS ||
+        t - HALF_WAVE_UNITS > fr->end_time) {
+      continue;
+    }
+
+    for (p = 0; p < fr->path_count; p++) {
+      double lead = HALF_WAVE_UNITS * sin(path_angle_at(&fr->path[p], t));
+      double shifted = t + lead;
+      double tau = shifted - fr->first_chip - fr->path[p].delay_units;
+      long j_lo = (long)ceil((tau - PULSE_HALF_UNITS) / fr->spacing);
+      long j_hi = (long)floor((tau + PULSE_HALF_UNITS) / fr->spacing);
+      double acc = 0.0;
+      double theta;
+      double path_re;
+      double path_im;
+      long j;
+
+      if (j_lo < 0) {
+        j_lo = 0;
+      }
+      if (j_hi >= fr->chip_count) {
+        j_hi = fr->chip_count - 1;
+      }
+      for (j = j_lo; j <= j_hi; j++) {
+        int chip = fr->code[j & (chip_count - 1)];
+        if (chip != 0) {
+          if (j >= fr->marker_chip) {
+            chip = -chip;
+          }
+          acc += chip * pulse_at(tau - (double)j * fr->spacing);
+        }
+      }
+      if (acc == 0.0) {
+        continue;
+      }
+
+      theta = fr->start_phase + fr->omega * (shifted - fr->phase_ref) +
+              M_PI * lead / HALF_WAVE_UNITS;
+      path_re = fr->path[p].gain_re * acc;
+      path_im = fr->path[p].gain_im * acc;
+      re += path_re * cos(theta) - path_im * sin(theta);
+      im += path_re * sin(theta) + path_im * cos(theta);
+    }
+  }
+
+  *re_out = re * chain_re - im * chain_im;
+  *im_out = re * chain_im + im * chain_re;
+}
+
+static int adc_code(double value, long *clips) {
   double rounded = floor(value + 0.5);
 
   if (rounded > 127.0) {
-    clip_count++;
+    (*clips)++;
     return 127;
   }
   if (rounded < -128.0) {
-    clip_count++;
+    (*clips)++;
     return -128;
   }
   return (int)rounded;
@@ -394,12 +479,30 @@ static void adc_sample(double t, int *i_code, int *q_code) {
   if (noise_sigma > 0.0) {
     double n_re;
     double n_im;
-    rng_complex_normal(&n_re, &n_im);
+    rng_complex_normal(rng_state, &n_re, &n_im);
     re += noise_sigma * n_re;
     im += noise_sigma * n_im;
   }
-  *i_code = adc_code(re + dc_i);
-  *q_code = adc_code(im + dc_q);
+  *i_code = adc_code(re + dc_i, &clip_count);
+  *q_code = adc_code(im + dc_q, &clip_count);
+}
+
+/* B's noise has A's level before the chain gain and its own generator, so
+   that A's stream is the same with or without antenna B */
+static void adc_sample_b(double t, int *i_code, int *q_code) {
+  double re;
+  double im;
+
+  channel_signal_b(t, &re, &im);
+  if (noise_sigma > 0.0) {
+    double n_re;
+    double n_im;
+    rng_complex_normal(rng_b_state, &n_re, &n_im);
+    re += b_gain * noise_sigma * n_re;
+    im += b_gain * noise_sigma * n_im;
+  }
+  *i_code = adc_code(re + b_dc_i, &clip_count_b);
+  *q_code = adc_code(im + b_dc_q, &clip_count_b);
 }
 
 /* setup */
@@ -432,7 +535,13 @@ void sfu_model_init(int seed, int n) {
   rx_delay = 0;
   tx_delay = 0;
 
-  rng_seed((uint64_t)(unsigned int)seed);
+  rng_seed(rng_state, (uint64_t)(unsigned int)seed);
+  rng_seed(rng_b_state, (uint64_t)(unsigned int)seed ^ B_SEED_MIX);
+  b_phase = 0.0;
+  b_gain = 1.0;
+  b_dc_i = 0.0;
+  b_dc_q = 0.0;
+  clip_count_b = 0;
   now_phys = 0.0;
   last_arrival = 0.0;
   last_start = 0.0;
@@ -470,6 +579,8 @@ void sfu_model_clear_paths(void) {
   path_delay_ns[0] = 0.0;
   path_gain_db[0] = 0.0;
   path_phase[0] = 0.0;
+  path_angle[0] = 0.0;
+  path_angle_rate[0] = 0.0;
   noise_dirty = 1;
 }
 
@@ -492,6 +603,8 @@ void sfu_model_add_path(double extra_delay_ns, double gain_db,
   path_delay_ns[path_count] = extra_delay_ns;
   path_gain_db[path_count] = gain_db;
   path_phase[path_count] = phase_rad;
+  path_angle[path_count] = 0.0;
+  path_angle_rate[path_count] = 0.0;
   path_count++;
   noise_dirty = 1;
 }
@@ -601,6 +714,8 @@ void sfu_model_remote_tx(long long marker_remote, int preamble_symbols) {
     fr->path[i].delay_units = path_delay_ns[i] * UNITS_PER_NS;
     fr->path[i].gain_re = a * cos(path_phase[i]);
     fr->path[i].gain_im = a * sin(path_phase[i]);
+    fr->path[i].angle = path_angle[i];
+    fr->path[i].angle_rate = path_angle_rate[i];
     if (fr->path[i].delay_units > longest) {
       longest = fr->path[i].delay_units;
     }
@@ -610,7 +725,7 @@ void sfu_model_remote_tx(long long marker_remote, int preamble_symbols) {
 
   /* carrier offset seen at the anchor, Doppler included */
   fr->omega = 2.0 * M_PI * CARRIER_HZ * UNIT_SECONDS * ((1.0 + e) / (1.0 + beta()) - 1.0);
-  fr->start_phase = 2.0 * M_PI * rng_uniform();
+  fr->start_phase = 2.0 * M_PI * rng_uniform(rng_state);
   fr->phase_ref = fr->first_chip + (double)fr->marker_chip * fr->spacing;
 
   last_arrival = fr->phase_ref;
@@ -646,6 +761,24 @@ void sfu_model_adc_pair(long long t_phys, int *i0, int *q0, int *i1,
 
   adc_sample(t, i0, q0);
   adc_sample(t + UNITS_PER_SAMPLE, i1, q1);
+}
+
+void sfu_model_adc_pair_b(long long t_phys, int *i0, int *q0, int *i1,
+                          int *q1) {
+  double t = (double)t_phys;
+  int f;
+
+  update_now(t);
+  update_noise();
+
+  for (f = 0; f < MAX_FRAMES; f++) {
+    if (frames[f].active && frames[f].end_time < t - UNITS_PER_CHIP) {
+      frames[f].active = 0;
+    }
+  }
+
+  adc_sample_b(t, i0, q0);
+  adc_sample_b(t + UNITS_PER_SAMPLE, i1, q1);
 }
 
 /* DAC pulse shaper */
@@ -786,3 +919,46 @@ double sfu_model_adc_mean(double value, double sigma) {
   }
   return mean;
 }
+
+/* second antenna */
+void sfu_model_set_path_angle(int path, double angle_rad, double rate_rad_per_s) {
+  if (path < 0 || path >= path_count) {
+    printf("sfu_model_set_path_angle: no path %d\n", path);
+    return;
+  }
+  path_angle[path] = angle_rad;
+  path_angle_rate[path] = rate_rad_per_s;
+}
+
+void sfu_model_set_antenna_b(double phase_rad, double gain_db, double dc_i_b,
+                             double dc_q_b) {
+  b_phase = phase_rad;
+  b_gain = pow(10.0, gain_db / 20.0);
+  b_dc_i = dc_i_b;
+  b_dc_q = dc_q_b;
+}
+
+int sfu_model_clip_count_b(void) { return (int)clip_count_b; }
+
+void sfu_model_signal_b(double t_phys, double *re, double *im) {
+  channel_signal_b(t_phys, re, im);
+}
+
+int sfu_model_path_count(void) { return path_count; }
+
+double sfu_model_path_angle(int path, double t_phys) {
+  if (path < 0 || path >= path_count) {
+    return 0.0;
+  }
+  return path_angle[path] + path_angle_rate[path] * t_phys * UNIT_SECONDS;
+}
+
+double sfu_model_path_phase_b(int path, double t_phys) {
+  return remainder(M_PI * sin(sfu_model_path_angle(path, t_phys)), 2.0 * M_PI);
+}
+
+double sfu_model_path_delay_b(int path, double t_phys) {
+  return -HALF_WAVE_UNITS * sin(sfu_model_path_angle(path, t_phys));
+}
+
+double sfu_model_marker_end_phys(void) { return last_end; }

@@ -530,6 +530,310 @@ static void test_repeatable(void) {
   check(sums[0] == sums[1], "same seed gives the same stream", (double)sums[0], (double)sums[1]);
 }
 
+/* second antenna */
+static void capture_b(long long start, long samples, double *re, double *im) {
+  long n;
+
+  for (n = 0; n < samples; n += 2) {
+    int i0;
+    int q0;
+    int i1;
+    int q1;
+    sfu_model_adc_pair_b(start + (long long)n * 64, &i0, &q0, &i1, &q1);
+    re[n] = i0;
+    im[n] = q0;
+    if (n + 1 < samples) {
+      re[n + 1] = i1;
+      im[n + 1] = q1;
+    }
+  }
+}
+
+/* B against A over one noiseless frame, from the ADC codes and from the
+   channel before the ADC: the phase of sum(B * conj(A)) and the amplitude
+   ratio */
+static void frame_cross(long long start, long samples, double *phase, double *ratio,
+                        double *exact_phase, double *exact_ratio) {
+  double *a_re = (double *)malloc((size_t)samples * sizeof(double));
+  double *a_im = (double *)malloc((size_t)samples * sizeof(double));
+  double *b_re = (double *)malloc((size_t)samples * sizeof(double));
+  double *b_im = (double *)malloc((size_t)samples * sizeof(double));
+  double sums[2][4] = {{0.0, 0.0, 0.0, 0.0}, {0.0, 0.0, 0.0, 0.0}};
+  long n;
+
+  /* A, B and the channel cycle by cycle, because a frame is dropped once
+     the stream has passed its end */
+  for (n = 0; n + 1 < samples; n++) {
+    double codes[4];
+    double exact[4];
+    int kind;
+    if (n % 2 == 0) {
+      capture(start + (long long)n * 64, 2, a_re + n, a_im + n);
+      capture_b(start + (long long)n * 64, 2, b_re + n, b_im + n);
+    }
+    codes[0] = a_re[n];
+    codes[1] = a_im[n];
+    codes[2] = b_re[n];
+    codes[3] = b_im[n];
+    sfu_model_signal((double)(start + (long long)n * 64), &exact[0], &exact[1]);
+    sfu_model_signal_b((double)(start + (long long)n * 64), &exact[2], &exact[3]);
+    for (kind = 0; kind < 2; kind++) {
+      const double *v = kind ? exact : codes;
+      sums[kind][0] += v[2] * v[0] + v[3] * v[1];
+      sums[kind][1] += v[3] * v[0] - v[2] * v[1];
+      sums[kind][2] += v[0] * v[0] + v[1] * v[1];
+      sums[kind][3] += v[2] * v[2] + v[3] * v[3];
+    }
+  }
+  *phase = atan2(sums[0][1], sums[0][0]);
+  *ratio = sums[0][2] > 0.0 ? sqrt(sums[0][3] / sums[0][2]) : 0.0;
+  *exact_phase = atan2(sums[1][1], sums[1][0]);
+  *exact_ratio = sums[1][2] > 0.0 ? sqrt(sums[1][3] / sums[1][2]) : 0.0;
+  free(a_re);
+  free(a_im);
+  free(b_re);
+  free(b_im);
+}
+
+static double wrap_phase(double value) { return remainder(value, 2.0 * M_PI); }
+
+static void test_antenna_b_phase(double angle, double chain_phase, double gain_db, double ppm) {
+  const int n = 256;
+  const int preamble = 8;
+  double phase;
+  double ratio;
+  double exact_phase;
+  double exact_ratio;
+  double expected;
+  double gain = pow(10.0, gain_db / 20.0);
+  long long start;
+  long samples;
+  char name[96];
+
+  sfu_model_init(101, n);
+  lcg_state = 17;
+  load_random_code(n / 4);
+  sfu_model_set_link(200.0, 4.0, 0.0, ppm, 777LL);
+  sfu_model_set_adc(0.0, 0.0, 90.0);
+  sfu_model_set_path_angle(0, angle, 0.0);
+  sfu_model_set_antenna_b(chain_phase, gain_db, 0.0, 0.0);
+  sfu_model_remote_tx(sfu_model_remote_time(64LL * 20000), preamble);
+
+  start = ((long long)sfu_model_frame_start_phys() / 128) * 128 - 128 * 8;
+  samples = (long)((sfu_model_marker_end_phys() - (double)start) / 64.0) + 32;
+  frame_cross(start, samples, &phase, &ratio, &exact_phase, &exact_ratio);
+  expected = wrap_phase(M_PI * sin(angle) + chain_phase);
+
+  /* The ADC codes carry a rounding error that repeats with the code, so
+     they meet the phase to 0.02 rad only. The B samples sit at another
+     sub-sample phase of the pulse, which moves their power by a few
+     percent. */
+  snprintf(name, sizeof(name), "B phase at %+.0f deg, chain %+.2f, %+g ppm (rad)",
+           angle * 180.0 / M_PI, chain_phase, ppm);
+  check(fabs(wrap_phase(exact_phase - expected)) < 1e-4, name, exact_phase, expected);
+  check(fabs(wrap_phase(phase - expected)) < 0.02, "  same from the ADC codes (rad)", phase,
+        expected);
+  snprintf(name, sizeof(name), "B amplitude at %+g dB (ratio)", gain_db);
+  check(fabs(exact_ratio / gain - 1.0) < 0.05, name, exact_ratio, gain);
+  check(fabs(ratio / gain - 1.0) < 0.05, "  same from the ADC codes (ratio)", ratio, gain);
+  check(fabs(sfu_model_path_phase_b(0, 0.0) - wrap_phase(M_PI * sin(angle))) < 1e-12,
+        "ideal B phase from the truth call (rad)", sfu_model_path_phase_b(0, 0.0),
+        wrap_phase(M_PI * sin(angle)));
+}
+
+/* B's pulse peaks earlier by half a wavelength times sin(angle) */
+static void test_antenna_b_delay(double angle) {
+  double arrival;
+  double peak_a = 0.0;
+  double peak_b = 0.0;
+  double best_a = -1.0;
+  double best_b = -1.0;
+  double expected = -0.5 / CARRIER_HZ / UNIT_SECONDS * sin(angle);
+  double t;
+  char name[96];
+
+  sfu_model_init(103, 256);
+  sfu_model_set_chip(0, 1);
+  sfu_model_set_link(200.0, 3.0, 0.0, 0.0, 0);
+  sfu_model_set_path_angle(0, angle, 0.0);
+  sfu_model_remote_tx(sfu_model_remote_time(64LL * 20000), 2);
+  arrival = sfu_model_frame_start_phys();
+
+  for (t = arrival - 32.0; t <= arrival + 32.0; t += 0.0625) {
+    double re;
+    double im;
+    sfu_model_signal(t, &re, &im);
+    if (re * re + im * im > best_a) {
+      best_a = re * re + im * im;
+      peak_a = t;
+    }
+    sfu_model_signal_b(t, &re, &im);
+    if (re * re + im * im > best_b) {
+      best_b = re * re + im * im;
+      peak_b = t;
+    }
+  }
+  snprintf(name, sizeof(name), "B pulse lead at %+.0f deg (units)", angle * 180.0 / M_PI);
+  check(fabs(peak_b - peak_a - expected) < 0.2, name, peak_b - peak_a, expected);
+  check(fabs(sfu_model_path_delay_b(0, 0.0) - expected) < 1e-9, "B delay from the truth call (units)",
+        sfu_model_path_delay_b(0, 0.0), expected);
+}
+
+/* a reflection at its own angle, and a line of sight that turns at 0.5 rad/s */
+static void test_antenna_b_moving(void) {
+  const int n = 256;
+  const int preamble = 4;
+  const double rate = 0.5;
+  long long marker;
+  long long start;
+  long samples;
+  double phase;
+  double ratio;
+  double exact_phase;
+  double exact_ratio;
+  double middle;
+  double expected;
+  int frame;
+
+  sfu_model_init(107, n);
+  lcg_state = 23;
+  load_random_code(n / 4);
+  sfu_model_set_link(200.0, 4.0, 1.0, 10.0, 0);
+  sfu_model_set_path_angle(0, -0.4, rate);
+
+  for (frame = 0; frame < 3; frame++) {
+    marker = sfu_model_remote_time(32000000000LL * frame + 64LL * 20000);
+    sfu_model_remote_tx(marker, preamble);
+    start = ((long long)sfu_model_frame_start_phys() / 128) * 128 - 128 * 8;
+    samples = (long)((sfu_model_marker_end_phys() - (double)start) / 64.0) + 32;
+    frame_cross(start, samples, &phase, &ratio, &exact_phase, &exact_ratio);
+    middle = 0.5 * (sfu_model_frame_start_phys() + sfu_model_marker_end_phys());
+    expected = sfu_model_path_phase_b(0, middle);
+    check(fabs(wrap_phase(exact_phase - expected)) < 1e-3, "B phase of a turning path (rad)",
+          exact_phase, expected);
+  }
+  check(fabs(sfu_model_path_angle(0, 64e9) - (-0.4 + rate)) < 1e-12,
+        "path angle after 1 s (rad)", sfu_model_path_angle(0, 64e9), -0.4 + rate);
+
+  sfu_model_init(109, n);
+  sfu_model_set_chip(0, 1);
+  sfu_model_set_link(200.0, 3.0, 0.0, 0.0, 0);
+  sfu_model_set_adc(0.0, 0.0, 80.0);
+  sfu_model_set_los(0.0, 0.0);
+  sfu_model_set_path_angle(0, 0.1, 0.0);
+  sfu_model_add_path(10.0, 0.0, 1.0);
+  sfu_model_set_path_angle(1, -0.9, 0.0);
+  sfu_model_remote_tx(sfu_model_remote_time(64LL * 20000), 2);
+  {
+    double t_los = sfu_model_frame_start_phys();
+    double t_echo = t_los + 640.0;
+    double a_re;
+    double a_im;
+    double b_re;
+    double b_im;
+    double los;
+    double echo;
+    sfu_model_signal(t_los, &a_re, &a_im);
+    sfu_model_signal_b(t_los, &b_re, &b_im);
+    los = atan2(b_im * a_re - b_re * a_im, b_re * a_re + b_im * a_im);
+    sfu_model_signal(t_echo, &a_re, &a_im);
+    sfu_model_signal_b(t_echo, &b_re, &b_im);
+    echo = atan2(b_im * a_re - b_re * a_im, b_re * a_re + b_im * a_im);
+    check(fabs(wrap_phase(los - M_PI * sin(0.1))) < 0.01, "B phase of line of sight (rad)", los,
+          M_PI * sin(0.1));
+    check(fabs(wrap_phase(echo - M_PI * sin(-0.9))) < 0.01, "B phase of reflection (rad)", echo,
+          M_PI * sin(-0.9));
+  }
+}
+
+/* B's noise is independent of A's, at A's level times the chain gain */
+static void test_antenna_b_noise(void) {
+  const long samples = 200000;
+  double *a_re = (double *)malloc((size_t)samples * sizeof(double));
+  double *a_im = (double *)malloc((size_t)samples * sizeof(double));
+  double *b_re = (double *)malloc((size_t)samples * sizeof(double));
+  double *b_im = (double *)malloc((size_t)samples * sizeof(double));
+  double power_a = 0.0;
+  double power_b = 0.0;
+  double cross = 0.0;
+  double gain_db = 3.0;
+  long n;
+
+  sfu_model_init(113, 256);
+  lcg_state = 29;
+  load_random_code(64);
+  sfu_model_set_link(0.0, 3.0, 0.0, 0.0, 0);
+  sfu_model_set_adc(0.0, 0.0, 40.0);
+  sfu_model_set_antenna_b(0.5, gain_db, 0.0, 0.0);
+  capture(0, samples, a_re, a_im);
+  capture_b(0, samples, b_re, b_im);
+  for (n = 0; n < samples; n++) {
+    power_a += a_re[n] * a_re[n] + a_im[n] * a_im[n];
+    power_b += b_re[n] * b_re[n] + b_im[n] * b_im[n];
+    cross += a_re[n] * b_re[n] + a_im[n] * b_im[n];
+  }
+  check(fabs(10.0 * log10(power_b / power_a) - gain_db) < 0.1, "B noise over A noise (dB)",
+        10.0 * log10(power_b / power_a), gain_db);
+  check(fabs(cross / sqrt(power_a * power_b)) < 0.01, "A and B noise correlation",
+        cross / sqrt(power_a * power_b), 0.0);
+  free(a_re);
+  free(a_im);
+  free(b_re);
+  free(b_im);
+}
+
+/* Antenna A's stream must stay what it was before antenna B existed, with B
+   used or not. The hashes were taken from the models before the second
+   antenna was added. */
+static void test_antenna_a_unchanged(void) {
+  static const unsigned long long want[2] = {0x60307a96496bb4adULL, 0xe8306f08a046b865ULL};
+  int scenario;
+
+  for (scenario = 0; scenario < 2; scenario++) {
+    unsigned long long hash = 1469598103934665603ULL;
+    int n = scenario ? 256 : 1024;
+    long c;
+    int k;
+    char name[96];
+
+    sfu_model_init(scenario ? 12345 : 5, n);
+    lcg_state = 9;
+    for (k = 0; k < n / 4; k++) {
+      sfu_model_set_chip(k, random_chip());
+    }
+    sfu_model_set_link(scenario ? 3.0 : 12.0, 7.25, 1.5, scenario ? -20.0 : 20.0, 1234567LL);
+    sfu_model_set_los(-3.0, 0.4);
+    sfu_model_add_path(2.5, 0.0, 1.1);
+    sfu_model_add_path(9.0, -6.0, -2.0);
+    sfu_model_set_adc(1.5, -2.25, 45.0);
+    sfu_model_set_anchor_delays(300, 200);
+    sfu_model_set_path_angle(0, 0.3, 0.5);
+    sfu_model_set_path_angle(2, -1.0, 0.0);
+    sfu_model_set_antenna_b(1.0, -2.0, 3.0, 0.5);
+    sfu_model_remote_tx(sfu_model_remote_time(128LL * 2000), 12);
+    for (c = 0; c < 60000; c++) {
+      int code_a[4];
+      int code_b[4];
+      int i;
+      if (c == 30000) {
+        sfu_model_remote_tx(sfu_model_remote_time(128LL * 40000), 6);
+      }
+      if (c % 3 == 0) {
+        sfu_model_adc_pair_b(c * 128, &code_b[0], &code_b[1], &code_b[2], &code_b[3]);
+      }
+      sfu_model_adc_pair(c * 128, &code_a[0], &code_a[1], &code_a[2], &code_a[3]);
+      if (c % 3 != 0) {
+        sfu_model_adc_pair_b(c * 128, &code_b[0], &code_b[1], &code_b[2], &code_b[3]);
+      }
+      for (i = 0; i < 4; i++) {
+        hash = (hash ^ (unsigned)(code_a[i] & 255)) * 1099511628211ULL;
+      }
+    }
+    snprintf(name, sizeof(name), "antenna A stream unchanged, case %d (hash)", scenario);
+    check(hash == want[scenario], name, (double)hash, (double)want[scenario]);
+  }
+}
+
 int main(void) {
   int step;
 
@@ -557,6 +861,17 @@ int main(void) {
   test_shaper();
   test_repeatable();
   test_rate();
+
+  test_antenna_b_phase(0.0, 0.0, 0.0, 0.0);
+  test_antenna_b_phase(0.5, 0.0, 0.0, 20.0);
+  test_antenna_b_phase(-1.2, 0.0, 0.0, -20.0);
+  test_antenna_b_phase(1.4, 2.5, -1.5, 7.0);
+  test_antenna_b_phase(-0.3, -2.9, 2.0, 0.0);
+  test_antenna_b_delay(1.0);
+  test_antenna_b_delay(-0.6);
+  test_antenna_b_moving();
+  test_antenna_b_noise();
+  test_antenna_a_unchanged();
 
   printf("%s (%d failures)\n", failures ? "FAIL" : "PASS", failures);
   return failures ? 1 : 0;
