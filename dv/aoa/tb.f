@@ -1,0 +1,3 @@
+--timescale 1ns/1ps
+-f rtl/aoa.f
+-f dv/aoa/tb/bench.f

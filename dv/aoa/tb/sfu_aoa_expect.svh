@@ -1,0 +1,56 @@
+// What a test expects of one frame that passes detection
+
+class sfu_aoa_expect;
+  string what;
+
+  // allowed status codes, one bit each
+  int status_mask;
+
+  // channel truth, for frames the test checks against it
+  bit truth;
+  bit single_path;
+  real snr_db;
+  real ppm;
+  int preamble;
+  real arrival_sys;
+  real marker_end_phys;
+  real angle_rad;
+  real raw_phase_rad;
+  real signal_power;
+
+  // settings in force for the frame
+  int det_symbols;
+  int estimate_symbols;
+  int offset;
+
+  // filled by the push monitor and the scoreboard
+  longint push_cycle;
+  bit dropped;
+  bit [7:0] tag;
+  int latency;
+  sfu_aoa_entry entry;
+  real angle_error_units;
+  real phase_error_units;
+  real tap_error;
+
+  function new(string what, int status_mask);
+    this.what = what;
+    this.status_mask = status_mask;
+    truth = 0;
+    single_path = 1;
+    push_cycle = -1;
+    dropped = 0;
+    latency = -1;
+    offset = 0;
+    det_symbols = 3;
+    estimate_symbols = 8;
+  endfunction
+
+  static function int mask_of(bit [3:0] status);
+    return 1 << status;
+  endfunction
+
+  function bit allows(bit [3:0] status);
+    return status_mask[status];
+  endfunction
+endclass

@@ -1,0 +1,386 @@
+// Checks every popped entry against the reference model and the channel's truth
+
+class sfu_aoa_scoreboard;
+  int fft_n;
+  int window;
+  sfu_aoa_coverage coverage;
+
+  int errors;
+  int matched;
+  int truth_checked;
+
+  // settings mirrored into the model
+  int dc_shift;
+  int span_lo;
+  int span_hi;
+  int offset;
+
+  // frames awaiting their push, and pushed frames awaiting their pop
+  sfu_aoa_expect awaiting_push[$];
+  sfu_aoa_expect awaiting_pop[$];
+  sfu_aoa_expect done[$];
+  bit [7:0] next_tag;
+
+  // calibration as the model runs it
+  bit cal_running;
+
+  // worst figures of the run
+  int max_latency;
+  real max_angle_error;
+
+  function new(int fft_n, int window, sfu_aoa_coverage coverage);
+    this.fft_n = fft_n;
+    this.window = window;
+    this.coverage = coverage;
+    errors = 0;
+    matched = 0;
+    truth_checked = 0;
+    max_latency = -1;
+    max_angle_error = 0.0;
+    reset();
+  endfunction
+
+  // state after rst_n
+  function void reset();
+    awaiting_push.delete();
+    awaiting_pop.delete();
+    next_tag = 0;
+    dc_shift = 10;
+    span_lo = -32768;
+    span_hi = 32767;
+    offset = 0;
+    cal_running = 0;
+  endfunction
+
+  function void error(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  function void add(sfu_aoa_expect item);
+    awaiting_push.push_back(item);
+  endfunction
+
+  // frames that never reach the FIFO, such as those cut by a flush or a reset
+  function void forget_pending();
+    awaiting_push.delete();
+    awaiting_pop.delete();
+  endfunction
+
+  // a push seen at the irq port, kept or dropped
+  function void pushed(longint irq_cycle, bit dropped);
+    sfu_aoa_expect item;
+    int end_cycle;
+    if (awaiting_push.size() == 0) begin
+      error($sformatf("a result was %s in cycle %0d with no frame on air",
+                      dropped ? "dropped" : "pushed", irq_cycle));
+      return;
+    end
+    item = awaiting_push.pop_front();
+    item.push_cycle = irq_cycle;
+    item.dropped = dropped;
+    item.tag = next_tag;
+    next_tag++;
+    if (item.marker_end_phys > 0.0) begin
+      end_cycle = int'($floor((item.marker_end_phys - 64.0) / 128.0));
+      item.latency = int'(irq_cycle - end_cycle);
+    end
+    if (dropped) done.push_back(item);
+    else awaiting_pop.push_back(item);
+  endfunction
+
+  function sfu_aoa_expect next_popped();
+    sfu_aoa_expect item;
+    if (awaiting_pop.size() > 0) return awaiting_pop.pop_front();
+    if (awaiting_push.size() == 0) return null;
+
+    // no push was seen for it, so the tag is assigned here
+    item = awaiting_push.pop_front();
+    item.tag = next_tag;
+    next_tag++;
+    return item;
+  endfunction
+
+  // one popped entry
+  function void check(sfu_aoa_entry entry);
+    sfu_aoa_expect item;
+    int errors_before;
+    errors_before = errors;
+    coverage.sample_entry(entry, span_lo, span_hi);
+    item = next_popped();
+    if (item == null) begin
+      error($sformatf("unexpected entry %s", entry.sprint()));
+      return;
+    end
+    item.entry = entry;
+    done.push_back(item);
+    if (entry.tag() != item.tag)
+      error($sformatf("%s: tag %0d, expected %0d", item.what, entry.tag(), item.tag));
+    if (!item.allows(entry.status()))
+      error($sformatf("%s: status %s, expected one of 0x%03h: %s", item.what,
+                      aoa_status_name(entry.status()), item.status_mask, entry.sprint()));
+    for (int w = 0; w < AOA_WORDS; w++)
+    if (entry.unused_bits(w) != 0)
+      error($sformatf("%s: unused bits of word %0d read 0x%08h", item.what, w, entry.unused_bits(w)
+            ));
+
+    if (entry.is_error()) begin
+      check_error_entry(item, entry);
+      cal_frame(entry.status(), 0, 0);
+    end else begin
+      check_model(item, entry);
+      if (item.truth) check_truth(item, entry);
+    end
+    if (item.latency >= 0 && !entry.is_error()) check_latency(item);
+    if (errors == errors_before) matched++;
+  endfunction
+
+  // codes 5 to 8 carry the status and the tag alone
+  function void check_error_entry(sfu_aoa_expect item, sfu_aoa_entry entry);
+    bit [31:0] rest;
+    rest = entry.words[0] & ~32'h0000_FF0F;
+    for (int w = 1; w < AOA_WORDS; w++) rest |= entry.words[w];
+    if (rest != 0)
+      error($sformatf("%s: %s entry carries more than its status and tag: %s", item.what,
+                      aoa_status_name(entry.status()), words_text(entry)));
+  endfunction
+
+  static function string words_text(sfu_aoa_entry entry);
+    string text;
+    text = "";
+    for (int w = 0; w < AOA_WORDS; w++) text = {text, $sformatf(" %08h", entry.words[w])};
+    return text;
+  endfunction
+
+  // The model recomputes the frame from its base, S, d and s_e, which acquisition chose.
+  function void check_model(sfu_aoa_expect item, sfu_aoa_entry entry);
+    int code;
+    sfu_aoa_entry want;
+    code = sfu_aoa_ref_frame(entry.base_time(), entry.periods(), entry.drift(), entry.slip_start());
+    if (code != AOA_REF_DONE) begin
+      error($sformatf("%s: the model could not compute the frame (code %0d): %s", item.what, code,
+                      entry.sprint()));
+      return;
+    end
+    want = new();
+    for (int w = 0; w < AOA_WORDS; w++) want.words[w] = sfu_aoa_ref_word(w);
+    want.words[0][15:8] = entry.tag();
+
+    if (dc_shift == 0) begin
+      if (want.words != entry.words)
+        error($sformatf("%s: fields%s differ from the model\n  got  %s\n  want %s", item.what,
+                        entry.diff(want), entry.sprint(), want.sprint()));
+    end else begin
+      check_tolerance(item, entry, want);
+    end
+    cal_frame(entry.status(), int'(sfu_aoa_ref_field(AOA_REF_F_X)),
+              int'(sfu_aoa_ref_field(AOA_REF_F_Y)));
+  endfunction
+
+  // With DC removal on, each field lies between the model's extremes over the freeze points.
+  function void check_tolerance(sfu_aoa_expect item, sfu_aoa_entry entry, sfu_aoa_entry want);
+    longint value[AOA_REF_ENTRY_FIELDS];
+    longint low;
+    longint high;
+    string bad;
+    int allowed;
+    allowed = sfu_aoa_ref_status_mask();
+    if (!allowed[entry.status()])
+      error($sformatf("%s: status %s outside the model's set 0x%03h (%s)", item.what,
+                      aoa_status_name(entry.status()), sfu_aoa_ref_status_mask(), want.sprint()));
+    value[AOA_REF_F_ANGLE] = entry.angle();
+    value[AOA_REF_F_CAL_PHASE] = entry.cal_phase();
+    value[AOA_REF_F_RAW_PHASE] = entry.raw_phase();
+    value[AOA_REF_F_TAP] = entry.tap();
+    value[AOA_REF_F_PATH_TIME] = entry.path_time();
+    value[AOA_REF_F_COHERENCE] = entry.coherence();
+    value[AOA_REF_F_RATIO] = entry.ratio();
+    value[AOA_REF_F_ENERGY] = entry.energy();
+    value[AOA_REF_F_FLOOR] = entry.noise_floor();
+    bad = "";
+    for (int f = AOA_REF_F_ANGLE; f <= AOA_REF_F_FLOOR; f++) begin
+      low  = sfu_aoa_ref_field_min(f);
+      high = sfu_aoa_ref_field_max(f);
+      if (f == AOA_REF_F_ANGLE || f == AOA_REF_F_CAL_PHASE || f == AOA_REF_F_RAW_PHASE) begin
+        if (!on_arc(value[f], low, high, sfu_aoa_ref_field(f)))
+          bad = {bad, $sformatf(" field %0d %0d outside arc [%0d, %0d]", f, value[f], low, high)};
+      end else if (f == AOA_REF_F_PATH_TIME) begin
+        if (sdiff40(value[f], low) < 0 || sdiff40(high, value[f]) < 0)
+          bad = {bad, $sformatf(" path time 0x%010h outside [0x%010h, 0x%010h]", value[f], low, high)};
+      end else if (value[f] < low || value[f] > high) begin
+        bad = {bad, $sformatf(" field %0d %0d outside [%0d, %0d]", f, value[f], low, high)};
+      end
+    end
+    if (bad != "")
+      error($sformatf("%s: with DC removal on,%s\n  got  %s\n  nominal %s", item.what, bad,
+                      entry.sprint(), want.sprint()));
+  endfunction
+
+  // value on the 16-bit circle, within the arc from low to high that holds nominal
+  static function bit on_arc(longint value, longint low, longint high, longint nominal);
+    longint span;
+    span = (high - low) & 16'hFFFF;
+    if (((nominal - low) & 16'hFFFF) > span) span = 65536 - ((low - high) & 16'hFFFF);
+    return ((value - low) & 16'hFFFF) <= span;
+  endfunction
+
+  // the calibration model counts frames in push order, which is pop order here
+  function void cal_frame(bit [3:0] status, int x, int y);
+    int state_before;
+    if (!cal_running) return;
+    state_before = sfu_aoa_ref_cal_state();
+    void'(sfu_aoa_ref_cal_add(x, y, int'(status)));
+    if (sfu_aoa_ref_cal_state() == AOA_CAL_DONE && state_before == AOA_CAL_RUNNING) begin
+      cal_running = 0;
+      offset = sfu_aoa_ref_cal_offset();
+      sfu_aoa_ref_set_offset(offset);
+      $display("calibration done in the model: OFFSET %0d", offset);
+      coverage.sample_cal(AOA_CAL_DONE, 4);
+    end
+  endfunction
+
+  // acquisition fields and the angle against the channel
+  function void check_truth(sfu_aoa_expect item, sfu_aoa_entry entry);
+    int low;
+    int high;
+    real path_error;
+    real expected_tap;
+    real ideal_drift;
+    real drift_bound;
+    truth_checked++;
+
+    // periods summed
+    low  = item.preamble - item.det_symbols - 3;
+    high = item.preamble - item.det_symbols + 1;
+    if (entry.periods() < low || entry.periods() > high)
+      error($sformatf("%s: S = %0d, expected %0d to %0d for a %0d-symbol preamble", item.what,
+                      entry.periods(), low, high, item.preamble));
+
+    // s_e follows the estimate over K symbols, within the two symbols that period 0 may lag
+    if (entry.slip_start() < item.estimate_symbols - 2 ||
+        entry.slip_start() > item.estimate_symbols + 3)
+      error($sformatf("%s: s_e = %0d with K = %0d", item.what, entry.slip_start(),
+                      item.estimate_symbols));
+
+    // the path time is where the marker's first chip arrives on the first path
+    if (entry.energy() != 0) begin
+      path_error = real'(sdiff40(entry.path_time(), longint'(item.arrival_sys))) -
+          (item.arrival_sys - real'(longint'(item.arrival_sys)));
+      path_error = path_error / 64.0;
+      if (path_error > 2.0 || path_error < -2.0)
+        error($sformatf("%s: path time %0.2f samples from the marker's arrival", item.what,
+                        path_error));
+      expected_tap = sfu_aoa_ref_expected_tap(item.arrival_sys, entry.base_time(),
+                                              entry.periods(), entry.drift(), entry.slip_start());
+      item.tap_error = entry.tap() - expected_tap;
+      if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0))
+        error($sformatf("%s: first-path tap %0d, the path lies at %0.2f", item.what, entry.tap(),
+                        expected_tap));
+    end
+
+    // drift against the clock offset
+    ideal_drift = sfu_aoa_ref_ideal_drift(item.ppm);
+    drift_bound = drift_tolerance(item);
+    if ($abs(real'(entry.drift()) - ideal_drift) > drift_bound)
+      error($sformatf("%s: drift %0d, ideal %0.0f, bound %0.0f", item.what, entry.drift(),
+                      ideal_drift, drift_bound));
+
+    if (item.single_path && entry.has_angle()) check_angle(item, entry);
+  endfunction
+
+  // Per-symbol SNR of the leading-edge tap. The first path's sampled pulse keeps at least
+  // 9 % of its peak energy there, averaged over the sub-sample phases that the drift
+  // sweeps, and the carrier turns by up to 0.84 rad in a symbol at 20 ppm, which costs
+  // up to 10 % more. ADC rounding adds 1/6 LSB^2 of noise per complex sample.
+  function real tap_snr(sfu_aoa_expect item);
+    real rho;
+    real noise;
+    rho = 10.0 ** (item.snr_db / 10.0);
+    noise = item.signal_power / rho + 1.0 / 6.0;
+    return fft_n * (item.signal_power / noise) * 0.09 / 0.951 * 0.9;
+  endfunction
+
+  // Variance of the phase of P in rad^2 over S periods, with the noise-by-noise term.
+  function real phase_sigma(sfu_aoa_expect item, int periods);
+    real gamma;
+    gamma = tap_snr(item);
+    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)));
+  endfunction
+
+  // The carrier estimate works on the strongest chip phase, which keeps 42 % of the pulse's
+  // peak energy, over K symbol pairs; adjacent pairs share noise, hence the factor 2.
+  function real drift_tolerance(sfu_aoa_expect item);
+    real rho;
+    real noise;
+    real gamma;
+    real sigma_rad;
+    rho = 10.0 ** (item.snr_db / 10.0);
+    noise = item.signal_power / rho + 1.0 / 6.0;
+    gamma = fft_n * (item.signal_power / noise) * 0.42 / 0.951;
+    sigma_rad = $sqrt(2.0 / (item.estimate_symbols * gamma));
+    return 6.0 * sigma_rad / (2.0 * 3.14159265358979) / 6.5 * 16777216.0 + 64.0;
+  endfunction
+
+  // ψ against the chain-corrected truth, then the angle through the ideal table
+  function void check_angle(sfu_aoa_expect item, sfu_aoa_entry entry);
+    real unit;
+    real psi_true;
+    real theta_true;
+    real sigma_units;
+    real phase_bound;
+    real slope;
+    real interp_error;
+    real angle_bound;
+    real cos_edge;
+    real sin_edge;
+    unit = 3.14159265358979 / 32768.0;
+    psi_true = item.raw_phase_rad / unit - item.offset;
+    while (psi_true >= 32768.0) psi_true -= 65536.0;
+    while (psi_true < -32768.0) psi_true += 65536.0;
+    theta_true = item.angle_rad / unit;
+    sigma_units = phase_sigma(item, entry.periods()) / unit;
+
+    // five sigma, the CORDIC's last step and rounding of the chain offset
+    phase_bound = 5.0 * sigma_units + 3.0;
+    item.phase_error_units = entry.cal_phase() - psi_true;
+    if (item.phase_error_units > 32768.0) item.phase_error_units -= 65536.0;
+    if (item.phase_error_units < -32768.0) item.phase_error_units += 65536.0;
+
+    // the table's slope at the far edge of the phase interval, and its own interpolation error
+    sin_edge = ($abs(psi_true) + phase_bound) / 32768.0;
+    if (sin_edge > 0.999) sin_edge = 0.999;
+    cos_edge = $sqrt(1.0 - sin_edge * sin_edge);
+    slope = 1.0 / (3.14159265358979 * cos_edge);
+    interp_error = $abs(real'(sfu_aoa_ref_interpolate(int'(psi_true))) - theta_true);
+    angle_bound = interp_error + slope * phase_bound + 2.0;
+    item.angle_error_units = entry.angle() - theta_true;
+    if ($abs(item.angle_error_units) > max_angle_error)
+      max_angle_error = $abs(item.angle_error_units);
+    $display("%s: angle %0.2f deg (true %0.2f), error %0.3f deg of %0.3f allowed, psi error %0.1f of %0.1f units, S=%0d",
+             item.what, entry.angle() * 180.0 / 32768.0, theta_true * 180.0 / 32768.0,
+             item.angle_error_units * 180.0 / 32768.0, angle_bound * 180.0 / 32768.0,
+             item.phase_error_units, phase_bound, entry.periods());
+    if ($abs(item.phase_error_units) > phase_bound)
+      error($sformatf("%s: calibrated phase %0d, truth %0.1f, bound %0.1f", item.what,
+                      entry.cal_phase(), psi_true, phase_bound));
+    if ($abs(item.angle_error_units) > angle_bound)
+      error($sformatf("%s: angle %0d, truth %0.1f, bound %0.1f", item.what, entry.angle(),
+                      theta_true, angle_bound));
+  endfunction
+
+  function void check_latency(sfu_aoa_expect item);
+    if (item.latency > max_latency) max_latency = item.latency;
+    $display("%s: in the FIFO %0d cycles after the end of the marker symbol", item.what,
+             item.latency);
+    if (item.latency > 600)
+      error($sformatf("%s: result in the FIFO %0d cycles after the marker symbol, 600 allowed",
+                      item.what, item.latency));
+  endfunction
+
+  function void final_check();
+    foreach (awaiting_push[i]) error($sformatf("no result for %s", awaiting_push[i].what));
+    foreach (awaiting_pop[i]) error($sformatf("result of %s never popped", awaiting_pop[i].what));
+    awaiting_push.delete();
+    awaiting_pop.delete();
+  endfunction
+endclass
