@@ -1,3 +1,4 @@
 --timescale 1ns/1ps
 -f rtl/aoa.f
 -f dv/aoa/tb/bench.f
+dv/aoa/tb/tb.sv

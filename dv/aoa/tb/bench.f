@@ -1,3 +1,4 @@
++incdir+rtl/include
 +incdir+dv/tb
 +incdir+dv/models
 +incdir+dv/aoa/models
@@ -9,4 +10,3 @@ dv/tb/apb_if.sv
 dv/tb/adc_if.sv
 dv/aoa/tb/aoa_ctl_if.sv
 dv/aoa/tb/sfu_aoa_tb_pkg.sv
-dv/aoa/tb/tb.sv

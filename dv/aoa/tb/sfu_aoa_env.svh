@@ -12,6 +12,7 @@ class sfu_aoa_env;
   int fifo_depth;
 
   sfu_apb_driver apb;
+  sfu_apb_driver top_apb;
   sfu_aoa_adc_driver adc;
   sfu_aoa_coverage coverage;
   sfu_aoa_scoreboard scoreboard;
@@ -309,11 +310,17 @@ class sfu_aoa_env;
   // Schedules the frame with its first chip about lead_cycles from now and fills in the
   // truth of its line-of-sight path.
   function sfu_aoa_expect schedule(sfu_aoa_frame_item frame, string what, int status_mask);
-    sfu_aoa_expect item;
     real start_phys;
     longint marker_remote;
     start_phys = real'(vclk.cycle + frame.lead_cycles) * 128.0;
     marker_remote = sfu_model_remote_time(longint'(start_phys + real'(frame.preamble) * fft_n * 64.0));
+    return schedule_marker(frame, marker_remote, what, status_mask);
+  endfunction
+
+  // the frame whose marker leaves the remote at marker_remote, in remote time
+  function sfu_aoa_expect schedule_marker(sfu_aoa_frame_item frame, longint marker_remote,
+                                          string what, int status_mask);
+    sfu_aoa_expect item;
     sfu_model_remote_tx(marker_remote, frame.preamble);
 
     item = new(what, status_mask);

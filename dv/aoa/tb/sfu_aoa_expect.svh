@@ -18,6 +18,9 @@ class sfu_aoa_expect;
   real raw_phase_rad;
   real signal_power;
 
+  // symbols a back-to-back frame may lose while the previous result is computed
+  int lost_symbols;
+
   // settings in force for the frame
   int det_symbols;
   int estimate_symbols;
@@ -38,6 +41,7 @@ class sfu_aoa_expect;
     this.status_mask = status_mask;
     truth = 0;
     single_path = 1;
+    lost_symbols = 0;
     push_cycle = -1;
     dropped = 0;
     latency = -1;

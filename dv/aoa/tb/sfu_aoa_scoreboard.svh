@@ -21,6 +21,10 @@ class sfu_aoa_scoreboard;
   sfu_aoa_expect done[$];
   bit [7:0] next_tag;
 
+  // Statuses of entries that may come with no frame expecting them, for tests whose frames
+  // may or may not pass detection; 0 allows none.
+  int loose_mask;
+
   // calibration as the model runs it
   bit cal_running;
 
@@ -50,6 +54,21 @@ class sfu_aoa_scoreboard;
     span_hi = 32767;
     offset = 0;
     cal_running = 0;
+    loose_mask = 0;
+  endfunction
+
+  function sfu_aoa_expect loose_item();
+    sfu_aoa_expect item;
+    item = new("entry of an undetermined frame", loose_mask);
+    return item;
+  endfunction
+
+  function void forget(sfu_aoa_expect item);
+    foreach (awaiting_push[i])
+    if (awaiting_push[i] == item) begin
+      awaiting_push.delete(i);
+      return;
+    end
   endfunction
 
   function void error(string message);
@@ -59,6 +78,11 @@ class sfu_aoa_scoreboard;
 
   function void add(sfu_aoa_expect item);
     awaiting_push.push_back(item);
+  endfunction
+
+  // entries removed by a FIFO flush
+  function void flushed();
+    while (awaiting_pop.size() > 0) done.push_back(awaiting_pop.pop_front());
   endfunction
 
   // frames that never reach the FIFO, such as those cut by a flush or a reset
@@ -71,6 +95,7 @@ class sfu_aoa_scoreboard;
   function void pushed(longint irq_cycle, bit dropped);
     sfu_aoa_expect item;
     int end_cycle;
+    if (awaiting_push.size() == 0 && loose_mask != 0) awaiting_push.push_back(loose_item());
     if (awaiting_push.size() == 0) begin
       error($sformatf("a result was %s in cycle %0d with no frame on air",
                       dropped ? "dropped" : "pushed", irq_cycle));
@@ -92,6 +117,7 @@ class sfu_aoa_scoreboard;
   function sfu_aoa_expect next_popped();
     sfu_aoa_expect item;
     if (awaiting_pop.size() > 0) return awaiting_pop.pop_front();
+    if (awaiting_push.size() == 0 && loose_mask != 0) awaiting_push.push_back(loose_item());
     if (awaiting_push.size() == 0) return null;
 
     // no push was seen for it, so the tag is assigned here
@@ -244,13 +270,14 @@ class sfu_aoa_scoreboard;
     int low;
     int high;
     real path_error;
+    real path_bound;
     real expected_tap;
     real ideal_drift;
     real drift_bound;
     truth_checked++;
 
     // periods summed
-    low  = item.preamble - item.det_symbols - 3;
+    low  = item.preamble - item.det_symbols - 3 - item.lost_symbols;
     high = item.preamble - item.det_symbols + 1;
     if (entry.periods() < low || entry.periods() > high)
       error($sformatf("%s: S = %0d, expected %0d to %0d for a %0d-symbol preamble", item.what,
@@ -267,9 +294,10 @@ class sfu_aoa_scoreboard;
       path_error = real'(sdiff40(entry.path_time(), longint'(item.arrival_sys))) -
           (item.arrival_sys - real'(longint'(item.arrival_sys)));
       path_error = path_error / 64.0;
-      if (path_error > 2.0 || path_error < -2.0)
-        error($sformatf("%s: path time %0.2f samples from the marker's arrival", item.what,
-                        path_error));
+      path_bound = item.single_path ? 2.0 : 4.0;
+      if (path_error > path_bound || path_error < -path_bound)
+        error($sformatf("%s: path time %0.2f samples from the marker's arrival, %0.0f allowed",
+                        item.what, path_error, path_bound));
       expected_tap = sfu_aoa_ref_expected_tap(item.arrival_sys, entry.base_time(),
                                               entry.periods(), entry.drift(), entry.slip_start());
       item.tap_error = entry.tap() - expected_tap;
@@ -286,6 +314,17 @@ class sfu_aoa_scoreboard;
                       ideal_drift, drift_bound));
 
     if (item.single_path && entry.has_angle()) check_angle(item, entry);
+    else if (entry.has_angle()) report_angle(item, entry);
+  endfunction
+
+  // two paths: the errors are reported, not bounded
+  function void report_angle(sfu_aoa_expect item, sfu_aoa_entry entry);
+    real unit;
+    unit = 3.14159265358979 / 32768.0;
+    item.angle_error_units = entry.angle() - item.angle_rad / unit;
+    $display("%s: angle %0.2f deg, line of sight at %0.2f, error %0.2f deg, tap %0d (%0.2f from the first path)",
+             item.what, entry.angle() * 180.0 / 32768.0, item.angle_rad * 180.0 / 3.14159265358979,
+             item.angle_error_units * 180.0 / 32768.0, entry.tap(), item.tap_error);
   endfunction
 
   // Per-symbol SNR of the leading-edge tap. The first path's sampled pulse keeps at least
@@ -363,7 +402,7 @@ class sfu_aoa_scoreboard;
     if ($abs(item.phase_error_units) > phase_bound)
       error($sformatf("%s: calibrated phase %0d, truth %0.1f, bound %0.1f", item.what,
                       entry.cal_phase(), psi_true, phase_bound));
-    if ($abs(item.angle_error_units) > angle_bound)
+    if ($abs(item.angle_error_units) > angle_bound && entry.status() != AOA_OUTSIDE_SPAN)
       error($sformatf("%s: angle %0d, truth %0.1f, bound %0.1f", item.what, entry.angle(),
                       theta_true, angle_bound));
   endfunction

@@ -17,6 +17,10 @@ package sfu_aoa_tb_pkg;
     return a & (TIME_MOD - 1);
   endfunction
 
+  // the baseband's map, for the system test
+  `include "sfu_defs.vh"
+  `include "sfu_regs.vh"
+
   `include "sfu_aoa_regs.svh"
   `include "sfu_apb_driver.svh"
   `include "sfu_aoa_entry.svh"
@@ -29,5 +33,11 @@ package sfu_aoa_tb_pkg;
   `include "sfu_aoa_env.svh"
   `include "sfu_aoa_test_base.svh"
   `include "sfu_aoa_tests_angle.svh"
+  `include "sfu_aoa_tests_cal.svh"
+  `include "sfu_aoa_tests_status.svh"
+  `include "sfu_aoa_tests_host.svh"
+  `include "sfu_aoa_tests_regs.svh"
+  `include "sfu_aoa_tests_random.svh"
+  `include "sfu_aoa_tests_system.svh"
   `include "sfu_aoa_test_select.svh"
 endpackage

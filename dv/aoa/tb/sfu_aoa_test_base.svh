@@ -78,6 +78,106 @@ class sfu_aoa_test_base;
     item = env.schedule(frame, what, status_mask);
     env.wait_frame_end(item);
     env.reader.collect(1, 2000, entries);
+
+    // a calibration that ended with this frame has written OFFSET
+    env.offset = env.scoreboard.offset;
+  endtask
+
+  // calibration state and frames counted
+  task check_cal(int state, int count, string what);
+    bit [31:0] data;
+    env.read_reg(AOA_CAL_STATUS, data);
+    env.coverage.sample_cal(data[1:0], -1);
+    if (data[1:0] != state || data[16:8] != count)
+      error($sformatf("%s: CAL_STATUS state %0d count %0d, expected %0d and %0d", what, data[1:0],
+                      data[16:8], state, count));
+    env.read_reg(AOA_STATUS, data);
+    if (data[6:5] != state)
+      error($sformatf("%s: STATUS calibration state %0d, expected %0d", what, data[6:5], state));
+  endtask
+
+  // Transfers in chosen cycles: apb_lead is the count from the edge a transfer is started
+  // on to its access cycle.
+  int apb_lead;
+
+  task calibrate_apb();
+    bit [31:0] data;
+    longint edge_cycle;
+    @(env.vclk.cb);
+    edge_cycle = env.vclk.cb.cycle;
+    env.read_reg(AOA_ID, data);
+    apb_lead = int'(env.apb.last_access_cycle - edge_cycle);
+  endtask
+
+  task access_at(longint target, bit write, bit [11:0] addr, bit [31:0] data,
+                 output bit [31:0] rdata, output bit err, output longint access_cycle);
+    do @(env.vclk.cb); while (env.vclk.cb.cycle + apb_lead < target);
+    env.apb.access(write, addr, data, 4'hF, rdata, err);
+    access_cycle = env.apb.last_access_cycle;
+  endtask
+
+  // A transfer driven straight onto the bus, from the setup phase in the cycle after the
+  // last one; waits counts the access cycles with pready low.
+  // With now set, the setup phase is driven at once, in the cycle under way.
+  task raw_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                  output bit err, output int waits, input bit now = 0);
+    env.apb.busy = 1;
+    if (now) begin
+      env.vapb.psel = 1'b1;
+      env.vapb.penable = 1'b0;
+      env.vapb.pwrite = write;
+      env.vapb.paddr = addr;
+      env.vapb.pwdata = wdata;
+      env.vapb.pstrb = write ? 4'hF : 4'h0;
+    end else begin
+      env.vapb.cb.psel <= 1'b1;
+      env.vapb.cb.penable <= 1'b0;
+      env.vapb.cb.pwrite <= write;
+      env.vapb.cb.paddr <= addr;
+      env.vapb.cb.pwdata <= wdata;
+      env.vapb.cb.pstrb <= write ? 4'hF : 4'h0;
+    end
+    @(env.vapb.cb);
+    env.vapb.cb.penable <= 1'b1;
+    @(env.vapb.cb);
+    waits = 0;
+    while (env.vapb.cb.pready !== 1'b1 && waits < 20) begin
+      waits++;
+      @(env.vapb.cb);
+    end
+    rdata = env.vapb.cb.prdata;
+    err = env.vapb.cb.pslverr;
+    env.vapb.cb.psel <= 1'b0;
+    env.vapb.cb.penable <= 1'b0;
+    env.apb.last_edge = $time;
+    env.apb.last_access_cycle = env.vclk.cb.cycle;
+    env.apb.busy = 0;
+  endtask
+
+  // receive state from STATUS
+  task rx_state(output int state, output bit in_flight);
+    bit [31:0] data;
+    env.read_reg(AOA_STATUS, data);
+    state = data[2:0];
+    in_flight = data[AOA_STATUS_IN_FLIGHT];
+  endtask
+
+  // until STATUS shows the receive state, or the cycle limit passes
+  task wait_state(int state, int max_cycles, string what);
+    int now;
+    bit in_flight;
+    longint start;
+    start = env.vclk.cycle;
+    forever begin
+      rx_state(now, in_flight);
+      if (now == state) return;
+      if (env.vclk.cycle - start > max_cycles) begin
+        error($sformatf("%s: receive state %0d, not %0d, after %0d cycles", what, now, state,
+                        max_cycles));
+        return;
+      end
+      env.wait_cycles(16);
+    end
   endtask
 
   // statuses of a usable angle

@@ -1,0 +1,388 @@
+// Result FIFO, code guard, suspension and resets
+
+class sfu_aoa_test_fifo extends sfu_aoa_test_base;
+  function new(sfu_aoa_env env);
+    super.new("aoa_fifo", env);
+  endfunction
+
+  virtual task body();
+    env.setup_anchor();
+    calibrate_apb();
+    overflow();
+    flush();
+    pop_at_push();
+  endtask
+
+  // one clean frame, left in the FIFO
+  task frame_unread(string what, output sfu_aoa_expect item);
+    sfu_aoa_frame_item frame;
+    frame = new_frame(24, 32);
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 20;
+    env.setup_channel(frame);
+    if (!env.rx_enabled) env.set_rx_enable(1);
+    env.set_offset(chain_offset(frame));
+    item = env.schedule(frame, what, 1 << AOA_OK);
+    env.wait_frame_end(item, 700);
+  endtask
+
+  task check_fifo(int level, int drops, string what);
+    bit [31:0] data;
+    int count;
+    env.reader.level(count, data);
+    if (count != level || data[8] != (level == 0) || data[9] != (level == env.fifo_depth) ||
+        data[31:16] != drops)
+      error($sformatf("%s: FIFO_STATUS 0x%08h, expected level %0d and %0d drops", what, data,
+                      level, drops));
+  endtask
+
+  // two more frames than the FIFO holds
+  task overflow();
+    sfu_aoa_expect item;
+    sfu_aoa_entry entries[$];
+    env.irq_seen = 0;
+    for (int i = 0; i < env.fifo_depth + 2; i++) frame_unread($sformatf("overflow frame %0d", i), item);
+    check_fifo(env.fifo_depth, 2, "after two drops");
+    if (!env.irq_seen[AOA_IRQ_DROP]) error("no drop interrupt");
+    if (!item.dropped) error("the last frame's result was not dropped");
+    env.coverage.sample_push(1);
+    env.reader.collect(env.fifo_depth, 100, entries);
+    check_fifo(0, 2, "drained after the drops");
+  endtask
+
+  task flush();
+    sfu_aoa_expect item;
+    int waits;
+    bit [31:0] data;
+    bit err;
+    frame_unread("flushed frame 0", item);
+    frame_unread("flushed frame 1", item);
+    check_fifo(2, 2, "before the flush");
+    env.write_reg(AOA_SOFT_RESET, 1 << AOA_SRST_FIFO);
+    raw_access(0, AOA_FIFO_STATUS, 0, data, err, waits);
+    if (waits != 0 || err)
+      error($sformatf("access right after the flush: %0d waits, PSLVERR %0d", waits, err));
+    if (data[7:0] != 0 || data[31:16] != 0)
+      error($sformatf("FIFO_STATUS 0x%08h right after the flush", data));
+    env.scoreboard.flushed();
+    env.coverage.sample_reset(2, AOA_RX_SEARCH);
+    check_fifo(0, 0, "after the flush");
+  endtask
+
+  // A FIFO_DATA9 read in the cycle of a push into the full FIFO keeps the push. The read
+  // is timed from the push latency seen so far, and each try is judged by the push cycle
+  // that irq shows afterwards.
+  task pop_at_push();
+    sfu_aoa_expect item;
+    sfu_aoa_entry head;
+    longint end_cycle;
+    longint target;
+    longint access_cycle;
+    longint push_cycle;
+    int push_delay;
+    int delta;
+    int offsets[10];
+    bit hit;
+    bit after_seen;
+    int level;
+    bit [31:0] status;
+    bit err;
+    offsets = '{0, 1, -1, 0, 2, -2, 1, 0, 3, -3};
+
+    // fill the FIFO, and learn the push delay from the end of the marker symbol
+    for (int i = 0; i < env.fifo_depth; i++) frame_unread($sformatf("fill %0d", i), item);
+    push_delay = item.latency - 1;
+    hit = 0;
+    after_seen = 0;
+    for (int t = 0; t < 10 && !(hit && after_seen); t++) begin
+      env.reader.level(level, status);
+      while (level < env.fifo_depth) begin
+        frame_unread($sformatf("refill before try %0d", t), item);
+        env.reader.level(level, status);
+      end
+
+      frame_start(item, $sformatf("push into a full FIFO, try %0d", t));
+      end_cycle = longint'($floor((item.marker_end_phys - 64.0) / 128.0));
+      target = end_cycle + push_delay + offsets[t];
+
+      // words 0 to 8 of the head early, word 9 in the target cycle
+      head = new();
+      for (int w = 0; w < AOA_WORDS - 1; w++) env.reader.read(AOA_FIFO_DATA0 + 12'(4 * w), head.words[w]);
+      access_at(target, 0, AOA_FIFO_DATA9, 0, head.words[9], err, access_cycle);
+      env.scoreboard.check(head);
+      while (item.push_cycle < 0 && env.vclk.cycle < access_cycle + 700) env.wait_cycles(8);
+      if (item.push_cycle < 0) begin
+        error($sformatf("try %0d: no push seen", t));
+        continue;
+      end
+      push_cycle = item.push_cycle - 1;
+      delta = int'(access_cycle - push_cycle);
+      $display("try %0d: FIFO_DATA9 read in cycle %0d, push in %0d (%0d), result %s", t,
+               access_cycle, push_cycle, delta, item.dropped ? "dropped" : "kept");
+      if (item.dropped == (delta <= 0))
+        error($sformatf("try %0d: read %0d cycles after the push, but the result was %s", t, delta,
+                        item.dropped ? "dropped" : "kept"));
+      if (delta == 0 && !item.dropped) begin
+        hit = 1;
+        env.coverage.sample_push(2);
+      end
+      if (delta == 1 && item.dropped) after_seen = 1;
+      push_delay += int'(push_cycle - target) / 2;
+    end
+    if (!hit) error("no try read FIFO_DATA9 in the cycle of a push into a full FIFO");
+    else if (!after_seen) $display("no try read one cycle after the push");
+    env.wait_cycles(100);
+    env.reader.collect(env.fifo_depth - 1, 100, head_list);
+  endtask
+
+  sfu_aoa_entry head_list[$];
+
+  // schedules a clean frame without waiting for it
+  task frame_start(output sfu_aoa_expect item, input string what);
+    sfu_aoa_frame_item frame;
+    frame = new_frame(24, 32);
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 20;
+    env.setup_channel(frame);
+    env.set_offset(chain_offset(frame));
+    item = env.schedule(frame, what, 1 << AOA_OK);
+  endtask
+endclass
+
+class sfu_aoa_test_code_guard extends sfu_aoa_test_base;
+  function new(sfu_aoa_env env);
+    super.new("aoa_code_guard", env);
+  endfunction
+
+  virtual task body();
+    bit [31:0] word;
+    bit [31:0] status;
+    env.setup_anchor();
+
+    // accepted with the receiver off
+    code_write(0, 1, "receiver off");
+
+    // refused while enabled and searching
+    env.set_rx_enable(1);
+    env.read_reg(AOA_STATUS, status);
+    if (!status[AOA_STATUS_GUARD]) error("STATUS shows no code guard with RX_ENABLE set");
+    code_write(1, 0, "receiver enabled");
+    env.coverage.sample_guard(1);
+
+    in_flight();
+    after_disable();
+    env.set_rx_enable(0);
+    code_write(2, 1, "receiver off again");
+  endtask
+
+  // a new value into CODE[w], accepted or refused; a refused write leaves the old value
+  task code_write(int w, bit accept, string what);
+    bit [31:0] old_word;
+    bit [31:0] new_word;
+    bit [31:0] reread;
+    bit err;
+    env.read_reg(AOA_CODE_BASE + 12'(4 * w), old_word);
+    new_word = ~old_word;
+    env.apb.write(AOA_CODE_BASE + 12'(4 * w), new_word, err);
+    env.read_reg(AOA_CODE_BASE + 12'(4 * w), reread);
+    if (err == accept || reread != (accept ? new_word : old_word))
+      error($sformatf("%s: CODE[%0d] write gave PSLVERR %0d and reads 0x%08h (was 0x%08h)", what, w,
+                      err, reread, old_word));
+    if (accept) env.write_reg(AOA_CODE_BASE + 12'(4 * w), old_word);
+  endtask
+
+  // refused in the summing of a frame
+  task in_flight();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    sfu_aoa_entry entries[$];
+    int state;
+    bit flight;
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    env.setup_channel(frame);
+    env.set_offset(chain_offset(frame));
+    item = env.schedule(frame, "frame with a refused code write", 1 << AOA_OK);
+    wait_state(AOA_RX_SUMMING, frame.preamble * env.fft_n, "frame in flight");
+    rx_state(state, flight);
+    if (!flight) error("STATUS shows no frame in flight in the summing");
+    code_write(3, 0, "frame in flight");
+    env.coverage.sample_guard(2);
+    env.wait_frame_end(item);
+    env.reader.collect(1, 2000, entries);
+  endtask
+
+  // RX_ENABLE cleared in the summing ends the frame with ABORTED, and the guard holds
+  // until that result is pushed
+  task after_disable();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    sfu_aoa_entry entries[$];
+    bit [31:0] old_word;
+    bit [31:0] reread;
+    bit err;
+    longint cycles[$];
+    bit refused[$];
+    longint push_cycle;
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    env.setup_channel(frame);
+    env.set_offset(chain_offset(frame));
+    item = env.schedule(frame, "frame cut by RX_ENABLE", 1 << AOA_ABORTED);
+    item.truth = 0;
+    wait_state(AOA_RX_SUMMING, frame.preamble * env.fft_n, "frame before RX_ENABLE is cleared");
+    env.read_reg(AOA_CODE_BASE + 12'(4 * 4), old_word);
+    env.set_rx_enable(0);
+    do begin
+      env.apb.write(AOA_CODE_BASE + 12'(4 * 4), ~old_word, err);
+      cycles.push_back(env.apb.last_access_cycle);
+      refused.push_back(err);
+    end while (err && cycles.size() < 200);
+    env.read_reg(AOA_CODE_BASE + 12'(4 * 4), reread);
+    if (reread != ~old_word) error("CODE write after the ABORTED push did not land");
+    env.write_reg(AOA_CODE_BASE + 12'(4 * 4), old_word);
+    env.wait_cycles(50);
+    push_cycle = item.push_cycle - 1;
+    if (item.push_cycle < 0) error("no push of the ABORTED result seen");
+    else
+      foreach (cycles[i]) begin
+        if (cycles[i] < push_cycle && !refused[i])
+          error($sformatf("code write in cycle %0d accepted before the ABORTED push in %0d",
+                          cycles[i], push_cycle));
+        if (cycles[i] > push_cycle + 1 && refused[i])
+          error($sformatf("code write in cycle %0d refused after the ABORTED push in %0d",
+                          cycles[i], push_cycle));
+      end
+    $display("RX_ENABLE cleared: %0d code writes refused, ABORTED pushed in cycle %0d", cycles.size() - 1,
+             push_cycle);
+    env.wait_frame_end(item, 200);
+    env.reader.collect(1, 2000, entries);
+  endtask
+endclass
+
+class sfu_aoa_test_resets extends sfu_aoa_test_base;
+  function new(sfu_aoa_env env);
+    super.new("aoa_resets", env);
+  endfunction
+
+  virtual task body();
+    env.setup_anchor();
+    suspend();
+    rx_reset();
+    pin_reset();
+    good_frame("frame after the resets");
+  endtask
+
+  task good_frame(string what);
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    env.set_offset(chain_offset(frame));
+    receive(frame, what, 1 << AOA_OK, item);
+  endtask
+
+  // a frame stopped in the summing, for each way to stop it
+  task frame_to_summing(string what, int status_mask, output sfu_aoa_expect item);
+    sfu_aoa_frame_item frame;
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    env.setup_channel(frame);
+    env.set_offset(chain_offset(frame));
+    if (!env.rx_enabled) env.set_rx_enable(1);
+    item = env.schedule(frame, what, status_mask);
+    item.truth = 0;
+    wait_state(AOA_RX_SUMMING, frame.preamble * env.fft_n, what);
+  endtask
+
+  // rx_suspend in the summing: ABORTED, idle while high, and a frame after it
+  task suspend();
+    sfu_aoa_expect item;
+    sfu_aoa_entry entries[$];
+    int state;
+    bit flight;
+    frame_to_summing("frame cut by rx_suspend", 1 << AOA_ABORTED, item);
+    env.coverage.sample_reset(3, AOA_RX_SUMMING);
+    env.vctl.cb.rx_suspend <= 1'b1;
+    env.wait_cycles(20);
+    rx_state(state, flight);
+    if (state != AOA_RX_IDLE || flight)
+      error($sformatf("receive state %0d, in flight %0d while suspended", state, flight));
+    env.wait_frame_end(item, 100);
+    rx_state(state, flight);
+    if (state != AOA_RX_IDLE) error($sformatf("receive state %0d while suspended", state));
+    env.vctl.cb.rx_suspend <= 1'b0;
+    env.wait_cycles(20);
+    rx_state(state, flight);
+    if (state != AOA_RX_SEARCH)
+      error($sformatf("receive state %0d after the suspension ended", state));
+    env.reader.collect(1, 100, entries);
+    good_frame("frame after the suspension");
+  endtask
+
+  // receive-path reset in the summing: ABORTED, settings kept, no wait in the next access
+  task rx_reset();
+    sfu_aoa_expect item;
+    sfu_aoa_entry entries[$];
+    bit [31:0] values_before[4];
+    bit [31:0] values_after[4];
+    bit [11:0] kept[4];
+    bit [31:0] data;
+    bit err;
+    int waits;
+    kept = '{AOA_ANGLE_CFG, AOA_OFFSET, AOA_TABLE_BASE + 12'(4 * 40), AOA_CODE_BASE + 12'(4 * 2)};
+    foreach (kept[i]) env.read_reg(kept[i], values_before[i]);
+    frame_to_summing("frame cut by the receive-path reset", 1 << AOA_ABORTED, item);
+    env.coverage.sample_reset(1, AOA_RX_SUMMING);
+    env.write_reg(AOA_SOFT_RESET, 1 << AOA_SRST_RX);
+    raw_access(0, AOA_CTRL, 0, data, err, waits);
+    if (waits != 0 || err || data[0] != 1)
+      error($sformatf("access right after the receive-path reset: %0d waits, PSLVERR %0d, CTRL 0x%08h",
+                      waits, err, data));
+
+    // the rest of the preamble would be found again
+    env.set_rx_enable(0);
+    foreach (kept[i]) begin
+      env.read_reg(kept[i], values_after[i]);
+      if (values_after[i] != values_before[i])
+        error($sformatf("receive-path reset changed 0x%03h from 0x%08h to 0x%08h", kept[i],
+                        values_before[i], values_after[i]));
+    end
+    env.wait_frame_end(item, 100);
+    env.reader.collect(1, 100, entries);
+    good_frame("frame after the receive-path reset");
+  endtask
+
+  // rst_n in the summing: no result, every register at reset, the first access waits
+  task pin_reset();
+    sfu_aoa_expect item;
+    bit [31:0] data;
+    bit err;
+    int waits;
+    frame_to_summing("frame cut by rst_n", 0, item);
+    env.coverage.sample_reset(0, AOA_RX_SUMMING);
+    env.scoreboard.forget(item);
+    #0.3;
+    env.vclk.rst_n = 1'b0;
+    env.wait_cycles(5);
+    env.mirror_reset();
+
+    // the setup phase in the cycle of the release
+    @(env.vclk.cb);
+    #0.3;
+    env.vclk.rst_n = 1'b1;
+    raw_access(0, AOA_ID, 0, data, err, waits, 1);
+    $display("first access after rst_n: %0d wait states", waits);
+    if (data != AOA_ID_VALUE || err) error($sformatf("first read after rst_n: 0x%08h, PSLVERR %0d", data, err));
+    if (waits < 1 || waits > 2) error($sformatf("first access after rst_n took %0d wait states", waits));
+    env.learn_offset();
+    check_reg(AOA_CTRL, 0, '1, "CTRL after rst_n");
+    check_reg(AOA_FIFO_STATUS, 32'h100, '1, "FIFO_STATUS after rst_n");
+    check_reg(AOA_OFFSET, 0, '1, "OFFSET after rst_n");
+    check_reg(AOA_TAG, 0, '1, "TAG after rst_n");
+    check_reg(AOA_TABLE_BASE + 12'(4 * 40), 0, '1, "table after rst_n");
+    check_reg(AOA_CODE_BASE, 0, '1, "code after rst_n");
+    env.wait_frame_end(item, 100);
+    env.setup_anchor();
+  endtask
+endclass

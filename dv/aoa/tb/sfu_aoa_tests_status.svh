@@ -1,0 +1,133 @@
+// Result statuses: outside the span, first tap, no path and saturation
+
+class sfu_aoa_test_status extends sfu_aoa_test_base;
+  function new(sfu_aoa_env env);
+    super.new("aoa_status", env);
+  endfunction
+
+  virtual task body();
+    env.setup_anchor();
+    outside_span();
+    first_tap();
+    no_path();
+    if (env.fft_n == 256) saturation();
+  endtask
+
+  // ψ beyond each edge of a narrowed span, and a span edge at +-pi
+  task outside_span();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    real angles[3];
+    angles = '{50.0, -50.0, 55.0};
+    env.set_span(-16384, 16384);
+    for (int i = 0; i < 2; i++) begin
+      frame = new_frame();
+      frame.profile = AOA_PATH_LOS;
+      frame.snr_db = 20;
+      frame.set_angle(angles[i]);
+      env.set_offset(chain_offset(frame));
+      receive(frame, $sformatf("outside the span at %0.0f deg: %s", angles[i], frame.sprint()),
+              1 << AOA_OUTSIDE_SPAN, item);
+    end
+
+    // An OFFSET half a turn away puts ψ near +-pi, in the outer table segments.
+    env.set_span(-32768, 32767);
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 20;
+    frame.set_angle(angles[2]);
+    env.set_offset(chain_offset(frame) + 32768 + 12000);
+    receive(frame, "calibrated phase near +pi", 1 << AOA_OK, item);
+    frame.set_angle(-angles[2]);
+    env.set_offset(chain_offset(frame) - 32768 - 12000);
+    receive(frame, "calibrated phase near -pi", 1 << AOA_OK, item);
+    env.set_offset(chain_offset(frame));
+  endtask
+
+  // With ANGLE_CFG = 0 the threshold is 0, so tap 0 is the first path.
+  task first_tap();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    env.set_angle_cfg(0, 0);
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 20;
+    env.set_offset(chain_offset(frame));
+    receive(frame, "threshold 0", 1 << AOA_FIRST_TAP, item);
+    item.single_path = 0;
+    if (item.entry != null && item.entry.tap() != 0)
+      error($sformatf("threshold 0: first path at tap %0d", item.entry.tap()));
+    env.set_angle_cfg('h40, 'h20);
+  endtask
+
+  // The largest noise factor over a weak signal leaves no tap above the threshold. The
+  // signal is set to a tap SNR of about 12 per symbol, which detection at a factor of 2.0
+  // still finds and 15.9 times the floor does not pass; a frame that loses lock instead is
+  // drawn again.
+  task no_path();
+    sfu_aoa_frame_item frame;
+    bit seen;
+    real snr;
+    snr = 10.0 * $log10(12.0 * 0.951 / env.fft_n);
+    env.set_acq('h20, 3, 8, 'h80, 1);
+    env.set_angle_cfg('hFF, 'h20);
+    env.scoreboard.loose_mask = (1 << AOA_NO_PATH) | (1 << AOA_LOST_LOCK);
+    seen = 0;
+    for (int i = 0; i < 4 && !seen; i++) begin
+      frame = new_frame();
+      frame.profile = AOA_PATH_LOS;
+      frame.amplitude = 60;
+      env.setup_channel(frame);
+      sfu_model_set_link(snr, frame.distance_cm / 100.0, 0.0, frame.ppm, frame.remote_offset);
+      if (!env.rx_enabled) env.set_rx_enable(1);
+      schedule_only(frame);
+      collect_all(4000);
+      foreach (env.scoreboard.done[j])
+      if (env.scoreboard.done[j].entry != null &&
+          env.scoreboard.done[j].entry.status() == AOA_NO_PATH) begin
+        seen = 1;
+        if (env.scoreboard.done[j].entry.energy() != 0 ||
+            env.scoreboard.done[j].entry.angle() != 0 || env.scoreboard.done[j].entry.tap() != 0)
+          error("NO_PATH entry with a path field set");
+      end
+      $display("no path, try %0d: %0sNO_PATH", i, seen ? "" : "no ");
+    end
+    if (!seen) error("no NO_PATH entry in four frames");
+    env.set_rx_enable(0);
+    env.wait_cycles(2000);
+    collect_all(0);
+    env.scoreboard.loose_mask = 0;
+    env.set_acq('h40, 3, 8, 'h80, 1);
+    env.set_angle_cfg('h40, 'h20);
+  endtask
+
+  // schedules a frame that no entry is expected of, and waits for its end
+  task schedule_only(sfu_aoa_frame_item frame);
+    sfu_aoa_expect item;
+    item = env.schedule(frame, "unchecked frame", 0);
+    env.scoreboard.forget(item);
+    env.wait_frame_end(item);
+  endtask
+
+  // everything in the FIFO, for frames whose detection is not certain
+  task collect_all(int settle_cycles);
+    int count;
+    env.wait_cycles(settle_cycles);
+    env.reader.drain(count);
+  endtask
+
+  // A loud frame over a long preamble overflows the sums at N = 256.
+  task saturation();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    frame = new_frame(600, 600);
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 30;
+    frame.amplitude = 120;
+    frame.set_ppm(0.0);
+    env.set_offset(chain_offset(frame));
+    receive(frame, "saturation", 1 << AOA_SATURATED, item);
+    if (item.entry != null && sfu_aoa_ref_field(AOA_REF_F_SATURATION) == 0)
+      error("the model does not see the saturation it was set up for");
+  endtask
+endclass
