@@ -277,10 +277,16 @@ class sfu_aoa_env;
   endfunction
 
   // a working anchor: code, ideal table, DC removal off and the push monitor's interrupts
+  // +DC_SHIFT=k turns DC removal on, and +ADC_DC=x gives both ADCs that offset in LSB.
+  int adc_dc;
+
   task setup_anchor();
+    int shift;
     load_code();
     load_table(1);
-    set_dc_shift(0);
+    if (!$value$plusargs("DC_SHIFT=%d", shift)) shift = 0;
+    if (!$value$plusargs("ADC_DC=%d", adc_dc)) adc_dc = 0;
+    set_dc_shift(shift);
     write_reg(AOA_IRQ_ENABLE, (1 << AOA_IRQ_PUSH) | (1 << AOA_IRQ_DROP));
   endtask
 
@@ -303,8 +309,9 @@ class sfu_aoa_env;
     endcase
     sfu_model_set_path_angle(0, frame.angle_rad, 0.0);
     if (frame.profile != AOA_PATH_LOS) sfu_model_set_path_angle(1, frame.second_angle_rad, 0.0);
-    sfu_model_set_antenna_b(frame.chain_phase_rad, frame.chain_gain_db, 0.0, 0.0);
-    sfu_model_set_adc(0.0, 0.0, real'(frame.amplitude));
+    sfu_model_set_antenna_b(frame.chain_phase_rad, frame.chain_gain_db, real'(adc_dc),
+                            -real'(adc_dc));
+    sfu_model_set_adc(real'(adc_dc), -real'(adc_dc), real'(frame.amplitude));
   endfunction
 
   // Schedules the frame with its first chip about lead_cycles from now and fills in the
@@ -312,7 +319,12 @@ class sfu_aoa_env;
   function sfu_aoa_expect schedule(sfu_aoa_frame_item frame, string what, int status_mask);
     real start_phys;
     longint marker_remote;
-    start_phys = real'(vclk.cycle + frame.lead_cycles) * 128.0;
+    int lead;
+
+    // With DC removal on, the model's bounds need 16 * 2^k cycles of samples before a frame.
+    lead = frame.lead_cycles;
+    if (dc_shift > 0 && lead < (16 << dc_shift) + 200) lead = (16 << dc_shift) + 200;
+    start_phys = real'(vclk.cycle + lead) * 128.0;
     marker_remote = sfu_model_remote_time(longint'(start_phys + real'(frame.preamble) * fft_n * 64.0));
     return schedule_marker(frame, marker_remote, what, status_mask);
   endfunction

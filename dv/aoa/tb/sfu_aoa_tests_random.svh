@@ -48,6 +48,7 @@ endclass
 
 class sfu_aoa_test_random extends sfu_aoa_test_base;
   sfu_aoa_config_item settings;
+  int dc_offset;
 
   function new(sfu_aoa_env env);
     super.new("aoa_random", env);
@@ -60,6 +61,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     settings = new(env.fft_n);
     if (!settings.randomize()) error("settings failed to randomize");
     settings.dc_removal = $test$plusargs("DC_REMOVAL");
+    dc_offset = settings.dc_removal ? $urandom_range(0, 6) - 3 : 0;
     $display("%s", settings.sprint());
     setup();
     slot = new();
@@ -80,6 +82,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
   task setup();
     env.setup_anchor();
     env.configure(settings);
+    env.adc_dc = dc_offset;
     env.set_tag(settings.first_tag);
   endtask
 

@@ -189,7 +189,7 @@ class sfu_aoa_config_item;
   }
 
   // used only where the test turns DC removal on
-  constraint c_dc {dc_shift inside {[6 : 12]};}
+  constraint c_dc {dc_shift inside {[6 : 8]};}
 
   function bit [31:0] acq_cfg0();
     return {16'd10082, 4'(estimate_symbols), 4'(det_symbols), 8'(det_factor)};
