@@ -123,6 +123,13 @@ class sfu_aoa_coverage;
     x_kind_state: cross cp_kind, cp_state;
   endgroup
 
+  // Bins hit, by name, so that the runs of a regression can be pooled from their logs.
+  bit hit[string];
+
+  function void note(string group, string name);
+    hit[{group, ".", name}] = 1;
+  endfunction
+
   function new(int fft_n, int window, int fifo_depth);
     this.fft_n = fft_n;
     this.window = window;
@@ -137,6 +144,8 @@ class sfu_aoa_coverage;
     cg_code_guard = new();
     cg_reset = new();
     cg_build.sample();
+    note("build", $sformatf("n%0d", fft_n));
+    note("build", $sformatf("w%0d", window));
   endfunction
 
   // popped entries, with the span in force
@@ -145,11 +154,14 @@ class sfu_aoa_coverage;
     int clamped;
     status = entry.status();
     cg_entry.sample();
+    note("status", aoa_status_name(status));
     if (entry.is_error()) return;
 
     drift_sign = (entry.drift() > 0) ? 1 : (entry.drift() < 0) ? -1 : 0;
     slips = slip_count(entry.drift(), entry.periods() - entry.slip_start());
     cg_drift.sample();
+    note("drift", (drift_sign < 0) ? "negative" : (drift_sign > 0) ? "positive" : "zero");
+    note("slips", (slips == 0) ? "none" : (slips == 1) ? "one" : "several");
 
     if (!entry.has_angle()) return;
     psi = entry.cal_phase();
@@ -161,6 +173,10 @@ class sfu_aoa_coverage;
     else if (psi == span_hi) span_edge = 2;
     else span_edge = 0;
     cg_table.sample();
+    note("segment", (segment == 0) ? "first" : (segment < 16) ? "low" : (segment < 32) ? "mid_low" :
+         (segment < 48) ? "mid_high" : (segment < 63) ? "high" : "last");
+    note("span", (span_edge == 0) ? "in_span" : (span_edge == 1) ? "at_lo" : (span_edge == 2) ? "at_hi" :
+         (span_edge == 3) ? "below_lo" : "above_hi");
   endfunction
 
   // slips over the periods after s_e, by the residual rule
@@ -186,6 +202,8 @@ class sfu_aoa_coverage;
     cal_state = state;
     cal_event = event_kind;
     cg_calibration.sample();
+    note("cal_state", $sformatf("%0d", state));
+    if (event_kind >= 0) note("cal_event", $sformatf("%0d", event_kind));
   endfunction
 
   function void sample_fifo_status(bit [31:0] data);
@@ -197,22 +215,26 @@ class sfu_aoa_coverage;
     else fifo_level_kind = 1;
     fifo_drops = (data[31:16] != 0);
     cg_fifo.sample();
+    note("fifo", $sformatf("level%0d_drops%0d", fifo_level_kind, fifo_drops));
   endfunction
 
   function void sample_push(int kind);
     push_event = kind;
     cg_push.sample();
+    note("push", $sformatf("%0d", kind));
   endfunction
 
   function void sample_guard(int source);
     guard_source = source;
     cg_code_guard.sample();
+    note("guard", $sformatf("%0d", source));
   endfunction
 
   function void sample_reset(int kind, int state);
     reset_kind = kind;
     reset_state = state;
     cg_reset.sample();
+    note("reset", $sformatf("kind%0d_state%0d", kind, state));
   endfunction
 
   function void report();
@@ -222,5 +244,6 @@ class sfu_aoa_coverage;
     $display("coverage: calibration %0.1f %%, FIFO %0.1f %%, pushes %0.1f %%, guard %0.1f %%, resets %0.1f %%",
              cg_calibration.get_coverage(), cg_fifo.get_coverage(), cg_push.get_coverage(),
              cg_code_guard.get_coverage(), cg_reset.get_coverage());
+    foreach (hit[name]) $display("coverage hit: %s", name);
   endfunction
 endclass

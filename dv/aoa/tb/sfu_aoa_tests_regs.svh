@@ -124,19 +124,20 @@ class sfu_aoa_test_regs extends sfu_aoa_test_base;
     bit [31:0] pattern;
     bit [31:0] original;
     bit [31:0] check_mask;
+    bit [31:0] expected;
     bit err;
     env.apb.read(addr, original, err);
     for (int i = 0; i < 3; i++) begin
       pattern = (i == 0) ? mask : (i == 1) ? 32'h0 : $urandom();
       check_mask = mask;
 
-      // M, K and the minimum count act as their reset value when written as zero, and the
-      // read-back of a zero is not specified
-      if (addr == AOA_ACQ_CFG0 && pattern[11:8] == 0) check_mask[11:8] = 0;
-      if (addr == AOA_ACQ_CFG0 && pattern[15:12] == 0) check_mask[15:12] = 0;
-      if (addr == AOA_ACQ_CFG1 && pattern[26:16] == 0) check_mask[26:16] = 0;
+      // M, K and the minimum count written as zero read back as 3, 8 and 1
+      expected = pattern;
+      if (addr == AOA_ACQ_CFG0 && pattern[11:8] == 0) expected[11:8] = 3;
+      if (addr == AOA_ACQ_CFG0 && pattern[15:12] == 0) expected[15:12] = 8;
+      if (addr == AOA_ACQ_CFG1 && pattern[26:16] == 0) expected[26:16] = 1;
       env.write_reg(addr, pattern);
-      check_reg(addr, pattern, check_mask, $sformatf("RW 0x%03h", addr));
+      check_reg(addr, expected, check_mask, $sformatf("RW 0x%03h", addr));
       check_reg(addr, 0, ~mask, $sformatf("unused bits of 0x%03h", addr));
     end
     env.write_reg(addr, original);
