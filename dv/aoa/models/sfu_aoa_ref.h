@@ -65,7 +65,7 @@ int sfu_aoa_ref_check_entry(int w0, int w1, int w2, int w3, int w4, int w5,
 /* intermediate values of the last frame */
 int sfu_aoa_ref_tap(int antenna, int period, int lag, int part);
 long long sfu_aoa_ref_sum(int kind, int k);
-int sfu_aoa_ref_corrected(long long time, int antenna, int part);
+int sfu_aoa_ref_corrected(long long sys_time, int antenna, int part);
 
 /* slips and times */
 int sfu_aoa_ref_slip(int drift, int slip_start, int period);

@@ -92,7 +92,7 @@ import "DPI-C" function longint sfu_aoa_ref_sum(
   input int k
 );
 import "DPI-C" function int sfu_aoa_ref_corrected(
-  input longint time,
+  input longint sys_time,
   input int antenna,
   input int part
 );

@@ -594,6 +594,84 @@ static void test_calibration(void) {
         "abort stops the sequence", sfu_aoa_ref_cal_state(), 3);
 }
 
+/* The channel through the drive call: a noiseless single path at a known
+   angle, with the window placed from the truth as acquisition would place
+   it, gives the expected tap and the phase pi*sin(angle) plus the chain
+   phase. */
+static void test_channel(double angle, double chain_phase, double gain_db, double ppm) {
+  const int n = 256;
+  const int w = 16;
+  const int preamble = 24;
+  const long long offset = SPAN - 64LL * 5000;
+  const int slip_start = 3;
+  long long first_sample;
+  long long base_time;
+  long long c;
+  long long cycles;
+  double expected_tap;
+  int drift;
+  int symbols = preamble - 1;
+  int want_phase;
+  int got;
+  int k;
+  char name[112];
+
+  sfu_model_init(41, n);
+  sfu_aoa_ref_init(n, w);
+  sfu_aoa_ref_set_dc_shift(0);
+  sfu_aoa_ref_load_ideal_table();
+  lcg_state = 5;
+  for (k = 0; k < n / 4; k++) {
+    int chip = (int)(lcg_next() % 3) - 1;
+    sfu_model_set_chip(k, chip);
+    sfu_aoa_ref_set_chip(k, chip);
+  }
+  sfu_model_set_link(200.0, 5.0, 0.0, ppm, 0);
+  sfu_model_set_adc(0.0, 0.0, 40.0);
+  sfu_model_set_path_angle(0, angle, 0.0);
+  sfu_model_set_antenna_b(chain_phase, gain_db, 0.0, 0.0);
+  sfu_model_remote_tx(sfu_model_remote_time(64LL * 40000), preamble);
+
+  cycles = (long long)(sfu_model_marker_end_phys() / 128.0) + 2000;
+  for (c = 0; c < cycles; c++) {
+    int codes[8];
+    sfu_aoa_ref_drive(128 * c, offset + 128 * c, 1, &codes[0], &codes[1], &codes[2], &codes[3],
+                      &codes[4], &codes[5], &codes[6], &codes[7]);
+  }
+
+  drift = (int)lround(sfu_aoa_ref_ideal_drift(ppm));
+  first_sample = (long long)floor(sfu_model_frame_start_phys() / 64.0 + 0.5) - 3 * w / 4 + 2 * n;
+  base_time = (offset + 64 * first_sample) & (SPAN - 1);
+  expected_tap = sfu_aoa_ref_expected_tap(sfu_model_arrival_phys() + (double)offset, base_time,
+                                          symbols, drift, slip_start);
+  sfu_aoa_ref_frame(base_time, symbols, drift, slip_start);
+
+  snprintf(name, sizeof(name), "channel at %+.0f deg, %+g ppm: tap near truth %.2f",
+           angle * 180.0 / M_PI, ppm, expected_tap);
+  check(fabs((double)sfu_aoa_ref_field(SFU_AOA_REF_F_TAP) - expected_tap) <= 1.0, name,
+        (double)sfu_aoa_ref_field(SFU_AOA_REF_F_TAP), expected_tap);
+  want_phase = sfu_aoa_ref_phase_units(M_PI * sin(angle) + chain_phase);
+  got = (int)sfu_aoa_ref_field(SFU_AOA_REF_F_RAW_PHASE);
+  snprintf(name, sizeof(name), "  raw phase within 40 LSB of pi*sin + chain");
+  check(abs(((got - want_phase + 32768) & 0xFFFF) - 32768) <= 40, name, got, want_phase);
+  check(sfu_aoa_ref_field(SFU_AOA_REF_F_COHERENCE) > 31000, "  coherence near 32,768",
+        (double)sfu_aoa_ref_field(SFU_AOA_REF_F_COHERENCE), 32768);
+  /* At the leading edge B samples another point of the pulse's flank, so
+     R there differs from the chain gain by the lead. The whole window's
+     energy does not. */
+  {
+    double total_a = 0.0;
+    double total_b = 0.0;
+    for (k = 0; k < w; k++) {
+      total_a += (double)sfu_aoa_ref_sum(SFU_AOA_REF_SUM_E_A, k);
+      total_b += (double)sfu_aoa_ref_sum(SFU_AOA_REF_SUM_E_B, k);
+    }
+    check(fabs(total_b / total_a / pow(10.0, gain_db / 10.0) - 1.0) < 0.05,
+          "  window energy of B over A near the chain gain", total_b / total_a,
+          pow(10.0, gain_db / 10.0));
+  }
+}
+
 int main(void) {
   test_cordic();
   test_interpolation();
@@ -603,6 +681,9 @@ int main(void) {
   test_saturation();
   test_dc();
   test_time_load();
+  test_channel(0.0, 0.0, 0.0, 0.0);
+  test_channel(0.7, 1.0, -1.0, 20.0);
+  test_channel(-1.1, -2.0, 1.5, -20.0);
   test_calibration();
 
   printf("%s (%d failures)\n", failures ? "FAIL" : "PASS", failures);
