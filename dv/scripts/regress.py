@@ -3,6 +3,7 @@
 
 import argparse
 import os
+import resource
 import subprocess
 import sys
 import time
@@ -68,6 +69,7 @@ def main():
     args = parser.parse_args()
 
     passed = failed = known_failed = 0
+    begin = time.time()
     for step in args.step:
         name, _, command = step.partition("=")
         start = time.time()
@@ -103,6 +105,11 @@ def main():
 
     if known_failed:
         print(f"{known_failed} listed known-issue runs failed and are not counted below")
+    # CPU time of every step and run, which decides how long a machine with
+    # fewer cores needs
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time {(usage.ru_utime + usage.ru_stime) / 60:.1f} min, "
+          f"wall time {(time.time() - begin) / 60:.1f} min")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
