@@ -301,7 +301,7 @@ Mutants
      - ``fft_unit_256``
 
    * - m36
-     - ``rtl/fe/sfu_fe.v:271``
+     - ``rtl/fe/sfu_fe_dc.v:179``
      - ``fe_q1_s1 <= adc_valid ? adc_q1 : {ADC_W{1'b0}};``
      - ``fe_q1_s1 <= adc_valid ? adc_q1 : {ADC_W{1'b1}};``
      - control
@@ -315,7 +315,7 @@ Mutants
      - proved equivalent
 
    * - m38
-     - ``rtl/fe/sfu_fe.v:290``
+     - ``rtl/fe/sfu_fe_dc.v:198``
      - ``fe_dc_select <= {{(DC_SHIFTS - 1) {1'b0}}, 1'b1} << cfg_dc_shift;``
      - ``fe_dc_select <= {{(DC_SHIFTS - 1) {1'b0}}, 1'b0} << cfg_dc_shift;``
      - data
@@ -428,7 +428,7 @@ signal pairs of the derotator unproven in the correspondence.
   sample's ``fe_valid_s1``, and ``fe_q1_s2`` loads from it only with
   ``fe_valid_s1``. The blacklist holds ``fe_q1_s1`` and the Q mean signals
   up to ``fe_dc_next_q``, which differ for an invalid sample, and the
-  correspondence proves that every other signal of ``sfu_fe`` and its
+  correspondence proves that every other signal of ``sfu_fe_dc`` and its
   outputs match.
 * m37: the derotator's saturation now also catches a value of exactly
   ``SAMPLE_MIN``, which it returns unchanged. Register correspondence proves
