@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Checks that the C register header agrees with the RTL register include and
-the result entry fields of the block-wide include."""
+"""Checks that the C register headers agree with the RTL register includes and
+the result entry fields of the block-wide includes, for the baseband and the
+angle-of-arrival block."""
 
 import argparse
 import re
@@ -16,6 +17,34 @@ ENTRY_WIDTHS = {
     "ENTRY_TAG": "TAG_W",
     "ENTRY_CTRL": "CTRL_ID_W",
 }
+
+# Angle-of-arrival result entry fields and their widths, as sums of RTL names
+# and numbers; a field split over two words has a LO part of 32 bits
+AOA_ENTRY_WIDTHS = {
+    "AOA_ENTRY_STATUS": "RES_STATUS_W",
+    "AOA_ENTRY_TAG": "TAG_W",
+    "AOA_ENTRY_SYMBOLS": "SYM_COUNT_W",
+    "AOA_ENTRY_ANGLE": "AOA_ANGLE_W",
+    "AOA_ENTRY_CAL_PHASE": "AOA_PHASE_W",
+    "AOA_ENTRY_RAW_PHASE": "AOA_PHASE_W",
+    "AOA_ENTRY_TAP": "AOA_TAP_INDEX_W",
+    "AOA_ENTRY_PATH_TIME_HI": "TIME_W - 32",
+    "AOA_ENTRY_PATH_TIME_LO": "32",
+    "AOA_ENTRY_COHERENCE": "AOA_QUALITY_W",
+    "AOA_ENTRY_RATIO": "AOA_QUALITY_W",
+    "AOA_ENTRY_ENERGY_LO": "32",
+    "AOA_ENTRY_FLOOR_LO": "32",
+    "AOA_ENTRY_ENERGY_HI": "AOA_REPORT_W - 32",
+    "AOA_ENTRY_FLOOR_HI": "AOA_REPORT_W - 32",
+    "AOA_ENTRY_SLIP_START": "AOA_SLIP_START_W",
+    "AOA_ENTRY_BASE_TIME_LO": "32",
+    "AOA_ENTRY_BASE_TIME_HI": "TIME_W - 32",
+    "AOA_ENTRY_DRIFT": "AOA_DRIFT_W",
+}
+
+# Angle-of-arrival block constants that software takes as they are
+AOA_SHARED = re.compile(r"AOA_(ST_\w+|ACQ_(IDLE|SEARCH|ESTIMATE|SUM|RESULT)|"
+                        r"CAL_(IDLE|RUNNING|DONE|ABORTED)|TABLE_ENTRIES|ENTRY_WORDS)$")
 
 
 def verilog_value(text):
@@ -78,14 +107,7 @@ def c_name(name):
     return name if name.startswith("SFU_") else "SFU_" + name
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--include", default="rtl/include/sfu_regs.vh")
-    parser.add_argument("--defs", default="rtl/include/sfu_defs.vh")
-    parser.add_argument("--header", default="sw/sfu_regs.h")
-    parser.add_argument("--log2n", type=int, default=10)
-    args = parser.parse_args()
-
+def check_baseband(args):
     include = read_include(args.include)
     macros = read_header(args.header)
     problems = []
@@ -154,13 +176,89 @@ def main():
         if macro in checked or macro in ("SFU_REGS_H", "SFU_LOG2N"):
             continue
         problems.append(f"{macro} has no counterpart in the RTL include")
+    return problems, len(checked)
 
-    for problem in problems:
-        print(problem)
-    if problems:
-        print(f"FAIL check_regs: {len(problems)} disagreements")
+
+def check_aoa(args):
+    include = read_include(args.aoa_include)
+    macros = read_header(args.aoa_header)
+    problems = []
+    checked = set()
+
+    def expect(macro, want):
+        checked.add(macro)
+        if macro not in macros:
+            problems.append(f"{macro} missing from the header")
+        elif evaluate(macro, macros, args.log2n) != want:
+            problems.append(f"{macro} is {macros[macro]}, expected {want} (0x{want:X})")
+
+    # every constant of the register include, and every field mask
+    for name, value in include.items():
+        expect(c_name(name), value)
+    for name, value in include.items():
+        if name.endswith("_BIT"):
+            expect(c_name(name[:-4] + "_MASK"), 1 << value)
+        elif name.endswith("_LSB") and name[:-4] + "_W" in include:
+            width = include[name[:-4] + "_W"]
+            expect(c_name(name[:-4] + "_MASK"), ((1 << width) - 1) << value)
+
+    # status codes, states and sizes of the block-wide include
+    names = {word for text in AOA_ENTRY_WIDTHS.values() for word in re.findall(r"[A-Z_]\w*", text)}
+    defs = read_include(args.defs, lambda name: name in names)
+    block = read_include(args.aoa_block, lambda name: name in names or
+                         AOA_SHARED.match(name) or
+                         (name.startswith("AOA_ENTRY_") and name.endswith("_LSB")))
+    known = {**defs, **block}
+    for name, value in block.items():
+        if AOA_SHARED.match(name):
+            expect(c_name(name), value)
+
+    # entry fields by word, position in the word and width
+    for name, lsb in block.items():
+        if not (name.startswith("AOA_ENTRY_") and name.endswith("_LSB")):
+            continue
+        base = name[:-4]
+        if base not in AOA_ENTRY_WIDTHS:
+            problems.append(f"{name} has no width to check against")
+            continue
+        text = re.sub(r"[A-Z_]\w*", lambda word: str(known[word.group(0)]), AOA_ENTRY_WIDTHS[base])
+        width = eval(text, {"__builtins__": {}})
+        if lsb % 32 + width > 32:
+            problems.append(f"{base} crosses a word boundary")
+        expect(c_name(base + "_WORD"), lsb // 32)
+        expect(c_name(base + "_LSB"), lsb % 32)
+        expect(c_name(base + "_W"), width)
+        expect(c_name(base + "_MASK"), ((1 << width) - 1) << (lsb % 32))
+
+    for macro in macros:
+        if macro not in checked and macro != "SFU_AOA_REGS_H":
+            problems.append(f"{macro} has no counterpart in the RTL includes")
+    return problems, len(checked)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--include", default="rtl/include/sfu_regs.vh")
+    parser.add_argument("--defs", default="rtl/include/sfu_defs.vh")
+    parser.add_argument("--header", default="sw/sfu_regs.h")
+    parser.add_argument("--aoa-include", default="rtl/include/sfu_aoa_regs.vh")
+    parser.add_argument("--aoa-block", default="rtl/include/sfu_aoa.vh")
+    parser.add_argument("--aoa-header", default="sw/sfu_aoa_regs.h")
+    parser.add_argument("--log2n", type=int, default=10)
+    args = parser.parse_args()
+
+    failed = False
+    for name, check in (("check_regs", check_baseband), ("check_regs aoa", check_aoa)):
+        problems, count = check(args)
+        for problem in problems:
+            print(problem)
+        if problems:
+            print(f"FAIL {name}: {len(problems)} disagreements")
+            failed = True
+        else:
+            print(f"PASS {name}: {count} names agree")
+    if failed:
         sys.exit(1)
-    print(f"PASS check_regs: {len(checked)} names agree")
 
 
 if __name__ == "__main__":
