@@ -427,11 +427,13 @@ as usual. For example, word 0 reading 0x0040_1700 is an ``OK`` result with
 tag 0x17 over 64 periods.
 
 The tag is that of ``TAG``, a counter that the host loads and that advances
-by one after every pushed entry. Writing the same value into the baseband's
-``RX_TAG`` and into ``TAG`` before the first frame makes the results of one
-frame carry the same tag in both blocks, because each block reports every
-frame that passes its detection. The path time pairs them as well: it lies
-within a few samples of the baseband's T_rx plus its RX antenna delay.
+by one after every push, whether the FIFO keeps the result or drops it, so a
+gap in the tags read shows where results were dropped. Writing the same
+value into the baseband's ``RX_TAG`` and into ``TAG`` before the first frame
+makes the results of one frame carry the same tag in both blocks, because
+each block reports every frame that passes its detection. The path time
+pairs them as well: it lies within a few samples of the baseband's T_rx plus
+its RX antenna delay.
 
 The result is in the FIFO at most 600 cycles after the end of the marker
 symbol.
@@ -441,10 +443,11 @@ Result FIFO
 
 The FIFO never stalls the receive path. A push into a full FIFO is dropped,
 counts in the drop count (``FIFO_STATUS``, saturating at 65,535) and sets
-its interrupt. A pop in the same cycle as a push frees its slot for that
-push, so a push into a full FIFO in the cycle of a pop is kept. Reading
-``FIFO_DATA9`` pops the head. An empty FIFO reads 0, and a read of
-``FIFO_DATA9`` then pops nothing.
+its interrupt, but not the two interrupts of a pushed result, which only a
+result that enters the FIFO sets. A pop in the same cycle as a push frees
+its slot for that push, so a push into a full FIFO in the cycle of a pop is
+kept. Reading ``FIFO_DATA9`` pops the head. An empty FIFO reads 0, and a
+read of ``FIFO_DATA9`` then pops nothing.
 
 Calibration
 -----------
@@ -476,7 +479,8 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read
 and write, RO read only, WO write only (reads return 0) and W1C write 1 to
 clear. Reset values are in parentheses. A value that spans several registers
 takes effect on the write of its last word. M, K and the minimum summed
-symbols take their reset value when written as zero.
+symbols take their reset value when written as zero, and a read then
+returns that value (3, 8 or 1).
 
 .. list-table::
    :header-rows: 1
@@ -599,15 +603,28 @@ degrees.
 APB access
 ----------
 
-``pready`` is high in every access phase once the reset has been released.
+``pready`` is high in every access phase once the reset has been released,
+so every access completes without a wait state. An access phase in the
+first cycle after the internal reset ends waits one cycle. The decode uses
+``paddr[11:2]``. A read returns the register as it is in its access cycle,
+and a write takes effect at the clock edge that completes its access. The
+pulse of a command register is high in the cycle after that edge, so a
+write of ``CAL_CTRL`` whose access completes in cycle C starts the
+calibration in cycle C + 1.
+
 ``pslverr`` is raised, and the access changes nothing, for an unmapped
 address, a write to a read-only register, and a write of ``CODE`` under the
-code guard. The guard is set while ``RX_ENABLE`` is set and while a frame is
-in flight, from detection until its result is pushed, because acquisition
-and the taps read the code in every cycle. ``pstrb`` is honoured per byte
-for RW registers, the table and the code. A command register
-(``SOFT_RESET``, ``TIME_LOAD``, ``CAL_CTRL``) acts on any write whatever its
-strobes. ``pprot`` is ignored.
+code guard. A refused read returns 0. The guard is set while ``RX_ENABLE``
+is set and while a frame is in flight, from detection until its result is
+pushed, because acquisition and the taps read the code in every cycle. It
+is taken in the access cycle of the write.
+
+``pstrb`` is honoured per byte for RW registers, the table and the code,
+and a write-1-to-clear bit of ``IRQ_STATUS`` is cleared only with the
+strobe of its byte. A ``TAG`` write without the strobe of byte 0 leaves the
+counter as it is, so a push in its cycle still advances it. A command
+register (``SOFT_RESET``, ``TIME_LOAD``, ``CAL_CTRL``) acts on any write
+whatever its strobes. ``pprot`` is ignored.
 
 When requests meet
 ------------------
