@@ -223,6 +223,13 @@ module sfu_acq #(
   wire signed [NCO_W-1:0] acq_cfo_step;
   wire acq_cfo_update;
   wire signed [NCO_W-1:0] acq_cfo_update_step;
+  // The marker test here is the carrier unit's own, so its product outputs are spare.
+  // verilator lint_off UNUSEDSIGNAL
+  wire acq_cfo_dot_valid;
+  wire signed [ACQ_PROD_W-1:0] acq_cfo_dot_re;
+  wire signed [ACQ_PROD_W-1:0] acq_cfo_dot_im;
+  wire signed [ACQ_PROD_W:0] acq_cfo_marker_limit;
+  // verilator lint_on UNUSEDSIGNAL
 
   sfu_acq_cfo #(
       .FFT_N(FFT_N),
@@ -243,7 +250,11 @@ module sfu_acq #(
       .acq_cfo_done(acq_cfo_done),
       .acq_cfo_step(acq_cfo_step),
       .acq_cfo_update(acq_cfo_update),
-      .acq_cfo_update_step(acq_cfo_update_step)
+      .acq_cfo_update_step(acq_cfo_update_step),
+      .acq_cfo_dot_valid(acq_cfo_dot_valid),
+      .acq_cfo_dot_re(acq_cfo_dot_re),
+      .acq_cfo_dot_im(acq_cfo_dot_im),
+      .acq_cfo_marker_limit(acq_cfo_marker_limit)
   );
 
   // delay buffer

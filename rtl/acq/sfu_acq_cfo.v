@@ -24,7 +24,11 @@ module sfu_acq_cfo #(
     acq_cfo_done,
     acq_cfo_step,
     acq_cfo_update,
-    acq_cfo_update_step
+    acq_cfo_update_step,
+    acq_cfo_dot_valid,
+    acq_cfo_dot_re,
+    acq_cfo_dot_im,
+    acq_cfo_marker_limit
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -52,6 +56,10 @@ module sfu_acq_cfo #(
   output reg signed [NCO_W-1:0] acq_cfo_step;
   output reg acq_cfo_update;
   output reg signed [NCO_W-1:0] acq_cfo_update_step;
+  output wire acq_cfo_dot_valid;
+  output wire [ACQ_PROD_W-1:0] acq_cfo_dot_re;
+  output wire [ACQ_PROD_W-1:0] acq_cfo_dot_im;
+  output wire [ACQ_PROD_W:0] acq_cfo_marker_limit;
 
   localparam PROD_SHIFT = ACQ_CORR_W - ACQ_PROD_IN_W;
   localparam MUL_W = 2 * ACQ_PROD_IN_W;
@@ -309,6 +317,13 @@ module sfu_acq_cfo #(
   wire [SUM_LOW_W:0] acq_sum_im_low_next = {1'b0, acq_sum_im_low} + {1'b0, acq_term_im_s7[SUM_LOW_W-1:0]};
   wire signed [ACQ_PROD_W-1:0] acq_sum_re = {acq_sum_re_high, acq_sum_re_low};
   wire signed [ACQ_PROD_W-1:0] acq_sum_im = {acq_sum_im_high, acq_sum_im_low};
+
+  // pair outputs for a marker test outside this unit
+  // The limit is that of the previous pick until three cycles after the pair.
+  assign acq_cfo_dot_valid = acq_pair_ready;
+  assign acq_cfo_dot_re = acq_dot_re_s7;
+  assign acq_cfo_dot_im = acq_dot_im_s7;
+  assign acq_cfo_marker_limit = acq_marker_limit;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
