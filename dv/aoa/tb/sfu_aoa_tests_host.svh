@@ -127,15 +127,11 @@ class sfu_aoa_test_fifo extends sfu_aoa_test_base;
         env.coverage.sample_push(2);
       end
       if (delta == 1 && item.dropped) after_seen = 1;
-      push_delay += int'(push_cycle - target) / 2;
+      push_delay = int'(push_cycle - end_cycle);
     end
     if (!hit) error("no try read FIFO_DATA9 in the cycle of a push into a full FIFO");
     else if (!after_seen) $display("no try read one cycle after the push");
-    env.wait_cycles(100);
-    env.reader.collect(env.fifo_depth - 1, 100, head_list);
   endtask
-
-  sfu_aoa_entry head_list[$];
 
   // schedules a clean frame without waiting for it
   task frame_start(output sfu_aoa_expect item, input string what);

@@ -115,7 +115,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
 
       // a marker inside the estimate is not seen
       AOA_FRAME_NO_MARKER: begin
-        frame.preamble = env.det_symbols + env.estimate_symbols - 2;
+        frame.preamble = env.det_symbols + env.estimate_symbols - 1;
         item = env.schedule(frame, what, 1 << AOA_LOST_LOCK);
         item.truth = 0;
         env.wait_frame_end(item, 3 * env.fft_n);
