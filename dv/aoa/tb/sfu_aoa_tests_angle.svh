@@ -98,6 +98,11 @@ class sfu_aoa_test_ppm extends sfu_aoa_test_base;
         frame.snr_db = 20;
         frame.set_ppm(offsets[o]);
         frame.set_angle(25.0);
+
+        // P of 1,024 loud periods would clip its 38 bits
+        frame.amplitude = 32;
+        frame.chain_gain_tenths_db = 10;
+        frame.derive();
         env.set_offset(chain_offset(frame));
         receive(frame, $sformatf("%0d symbols at %0.0f ppm: %s", lengths[l], offsets[o],
                                  frame.sprint()), 1 << AOA_OK, item);

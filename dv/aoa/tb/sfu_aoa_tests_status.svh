@@ -30,19 +30,23 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
               1 << AOA_OUTSIDE_SPAN, item);
     end
 
-    // An OFFSET half a turn away puts ψ near +-pi, in the outer table segments.
+    // OFFSET moves ψ near +-pi, into the outer table segments.
     env.set_span(-32768, 32767);
     frame = new_frame();
     frame.profile = AOA_PATH_LOS;
     frame.snr_db = 20;
     frame.set_angle(angles[2]);
-    env.set_offset(chain_offset(frame) + 32768 + 12000);
+    env.set_offset(chain_offset(frame) + true_phase(frame) - 32300);
     receive(frame, "calibrated phase near +pi", 1 << AOA_OK, item);
     frame.set_angle(-angles[2]);
-    env.set_offset(chain_offset(frame) - 32768 - 12000);
+    env.set_offset(chain_offset(frame) + true_phase(frame) + 32300);
     receive(frame, "calibrated phase near -pi", 1 << AOA_OK, item);
     env.set_offset(chain_offset(frame));
   endtask
+
+  function int true_phase(sfu_aoa_frame_item frame);
+    return sfu_aoa_ref_phase_units(3.14159265358979 * $sin(frame.angle_rad));
+  endfunction
 
   // With ANGLE_CFG = 0 the threshold is 0, so tap 0 is the first path.
   task first_tap();
