@@ -12,7 +12,7 @@
 #endif
 
 #include "sfu_aoa_ref.h"
-#include "sfu_models.h"
+#include "../../models/sfu_models.h"
 
 #ifndef M_PI
 #define M_PI 3.14159265358979323846

@@ -16,13 +16,17 @@ extern "C" {
  * freezes its estimate at detection, which the ports do not show. The
  * model takes its nominal fields from a freeze at sample b_0 - N, and
  * its bounds from every freeze point from b_0 - 2N - 32 to b_0, with one
- * quarter step of margin on each DC component. A field v of the block
- * must then lie within sfu_aoa_ref_field_min and _max, and its status must
- * be in sfu_aoa_ref_status_mask. For the raw and calibrated phases the
+ * quarter step of margin on each DC component. Each component's range is
+ * taken at up to five values, ends included, in every combination, or at
+ * its ends alone when a corrected sample could saturate. A field v of the
+ * block must then lie within sfu_aoa_ref_field_min and _max, and its status
+ * must be in sfu_aoa_ref_status_mask. For the raw and calibrated phases the
  * bounds are unwrapped around the nominal value c, so v passes when
  * c + ((v - c) mod 2^16, read as signed) lies within them. The bounds hold
- * after at least 16 * 2^k cycles of valid pairs since the previous frame's
- * push, k being the DC shift.
+ * when every frame of status 0 to 4 goes through sfu_aoa_ref_frame in order
+ * and at least 16 * 2^k cycles of valid pairs (k the DC shift) separate a
+ * push from the next frame's b_0 - 2N, because the model does not see the
+ * freeze of a frame that ends with an error.
  */
 
 /* setup, all mirrors of the block's registers */
@@ -50,8 +54,9 @@ void sfu_aoa_ref_set_push_time(long long sys_time);
 
 /* one frame's result, from the frame fields of the block's entry (drift
    sign-extended). The words carry tag 0. check_entry compares every field
-   but the tag and returns 0, or 1 + the first field that differs. Bit s of
-   the status mask is set for each status the bounds allow. */
+   but the tag and returns 0, 1 + the first field that differs, or
+   1 + SFU_AOA_REF_ENTRY_FIELDS when an unused bit is set. Bit s of the
+   status mask is set for each status the bounds allow. */
 int sfu_aoa_ref_frame(long long base_time, int symbols, int drift,
                       int slip_start);
 int sfu_aoa_ref_word(int w);
