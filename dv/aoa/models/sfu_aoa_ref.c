@@ -98,6 +98,7 @@ static dc_state_t track;
 static long long hold_from = -1;
 static long long hold_until = -1;
 static long long push_hint = -1;
+static long long freeze_hint = -1;
 
 /* last frame */
 static result_t nominal;
@@ -266,6 +267,7 @@ void sfu_aoa_ref_init(int n, int taps_window) {
   hold_from = -1;
   hold_until = -1;
   push_hint = -1;
+  freeze_hint = -1;
 
   memset(&nominal, 0, sizeof(nominal));
   memset(field_min, 0, sizeof(field_min));
@@ -366,6 +368,8 @@ void sfu_aoa_ref_drive(long long t_phys, long long sys_time, int valid,
 void sfu_aoa_ref_dc_clear(void) { pending_clear = 1; }
 
 void sfu_aoa_ref_set_push_time(long long sys_time) { push_hint = wrap_time(sys_time); }
+
+void sfu_aoa_ref_set_freeze_time(long long sys_time) { freeze_hint = wrap_time(sys_time); }
 
 /* slips and times */
 int sfu_aoa_ref_slip(int drift, int slip_start, int period) {
@@ -863,6 +867,15 @@ int sfu_aoa_ref_frame(long long base_time, int symbols, int drift, int slip_star
   /* DC track: window of possible freezes, nominal freeze, hold to the push */
   window_start = (first_sample - 2 * fft_n - WINDOW_MARGIN_SAMPLES) >> 1;
   freeze_cycle = (first_sample - fft_n) >> 1;
+  if (freeze_hint >= 0) {
+    for (c = window_start > 0 ? window_start : 0; c <= first_sample >> 1; c++) {
+      if (cycle_at(c)->time == freeze_hint) {
+        freeze_cycle = c;
+        break;
+      }
+    }
+    freeze_hint = -1;
+  }
   for (c = window_start > 0 ? window_start : 0; c <= last_cycle; c++) {
     if (cycle_at(c)->shift != 0) {
       dc_on = 1;

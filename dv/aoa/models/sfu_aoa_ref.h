@@ -41,8 +41,10 @@ void sfu_aoa_ref_load_ideal_table(void);
 
 /* samples, one call per clock cycle in order, with that cycle's system time.
    drive runs the channel models for both antennas at t_phys, records the
-   codes and returns them. set_push_time is optional and gives the push of
-   the last frame, from which the DC estimate runs again. */
+   codes and returns them. set_push_time and set_freeze_time are optional.
+   They give the push of the next frame computed, from which the DC
+   estimate runs again, and its detection, where the estimate freezes in
+   place of b_0 - N (it must lie within the bounds' window). */
 void sfu_aoa_ref_record(long long sys_time, int valid_a, int a_i0, int a_q0,
                         int a_i1, int a_q1, int valid_b, int b_i0, int b_q0,
                         int b_i1, int b_q1);
@@ -51,6 +53,7 @@ void sfu_aoa_ref_drive(long long t_phys, long long sys_time, int valid,
                        int *b_q0, int *b_i1, int *b_q1);
 void sfu_aoa_ref_dc_clear(void);
 void sfu_aoa_ref_set_push_time(long long sys_time);
+void sfu_aoa_ref_set_freeze_time(long long sys_time);
 
 /* one frame's result, from the frame fields of the block's entry (drift
    sign-extended). The words carry tag 0. check_entry compares every field

@@ -54,6 +54,7 @@ import "DPI-C" function void sfu_aoa_ref_drive(
 );
 import "DPI-C" function void sfu_aoa_ref_dc_clear();
 import "DPI-C" function void sfu_aoa_ref_set_push_time(input longint sys_time);
+import "DPI-C" function void sfu_aoa_ref_set_freeze_time(input longint sys_time);
 
 // one frame's result
 import "DPI-C" function int sfu_aoa_ref_frame(
