@@ -2,6 +2,7 @@
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
+#include <time.h>
 
 #include "sfu_aoa_ref.h"
 #include "sfu_models.h"
@@ -672,6 +673,99 @@ static void test_channel(double angle, double chain_phase, double gain_db, doubl
   }
 }
 
+/* DC removal on, against a noisy channel frame: the same stream computed
+   again with the freeze placed early and late in the bounds' window must
+   fall within the bounds of the model's own freeze at b_0 - N. */
+static long long dc_stream(int freeze_eighths, long long *first_sample) {
+  const int n = 1024;
+  const int w = 32;
+  const int preamble = 40;
+  long long c;
+  long long cycles;
+  long long base_time;
+  int k;
+
+  sfu_model_init(77, n);
+  sfu_aoa_ref_init(n, w);
+  sfu_aoa_ref_load_ideal_table();
+  lcg_state = 11;
+  for (k = 0; k < n / 4; k++) {
+    int chip = (int)(lcg_next() % 3) - 1;
+    sfu_model_set_chip(k, chip);
+    sfu_aoa_ref_set_chip(k, chip);
+  }
+  sfu_model_set_link(10.0, 6.0, 0.0, 12.0, 0);
+  sfu_model_set_adc(2.5, -1.5, 30.0);
+  sfu_model_set_path_angle(0, 0.4, 0.0);
+  sfu_model_add_path(3.0, -4.0, 1.0);
+  sfu_model_set_path_angle(1, -0.8, 0.0);
+  sfu_model_set_antenna_b(0.3, 0.5, -3.0, 1.0);
+  sfu_model_remote_tx(sfu_model_remote_time(64LL * 2 * 60000 + 64LL * preamble * n), preamble);
+
+  cycles = (long long)(sfu_model_marker_end_phys() / 128.0) + 1000;
+  for (c = 0; c < cycles; c++) {
+    int codes[8];
+    sfu_aoa_ref_drive(128 * c, 128 * c, 1, &codes[0], &codes[1], &codes[2], &codes[3],
+                      &codes[4], &codes[5], &codes[6], &codes[7]);
+  }
+  *first_sample = (long long)floor(sfu_model_frame_start_phys() / 64.0 + 0.5) - 3 * w / 4 + 2 * n;
+  base_time = 64 * *first_sample;
+  if (freeze_eighths >= 0) {
+    sfu_aoa_ref_set_freeze_time(((*first_sample - (long long)n * freeze_eighths / 8) >> 1) * 128);
+  }
+  return base_time;
+}
+
+static void test_dc_bounds(void) {
+  long long low[SFU_AOA_REF_ENTRY_FIELDS];
+  long long high[SFU_AOA_REF_ENTRY_FIELDS];
+  long long center[SFU_AOA_REF_ENTRY_FIELDS];
+  static const int freezes[3] = {15, 2, 0};
+  long long first_sample;
+  long long base_time;
+  int drift = (int)lround(12e-6 * 1024 * 16777216.0);
+  clock_t start;
+  double seconds;
+  int field;
+  int i;
+
+  base_time = dc_stream(-1, &first_sample);
+  start = clock();
+  sfu_aoa_ref_frame(base_time, 37, drift, 12);
+  seconds = (double)(clock() - start) / CLOCKS_PER_SEC;
+  for (field = 0; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
+    low[field] = sfu_aoa_ref_field_min(field);
+    high[field] = sfu_aoa_ref_field_max(field);
+    center[field] = sfu_aoa_ref_field(field);
+  }
+  printf("info DC on, N = 1,024, 37 periods: %.2f s, status %lld (mask 0x%x), tap %lld, "
+         "raw phase %lld (%lld to %lld), E %lld to %lld\n",
+         seconds, center[SFU_AOA_REF_F_STATUS], sfu_aoa_ref_status_mask(), center[SFU_AOA_REF_F_TAP],
+         center[SFU_AOA_REF_F_RAW_PHASE], low[SFU_AOA_REF_F_RAW_PHASE],
+         high[SFU_AOA_REF_F_RAW_PHASE], low[SFU_AOA_REF_F_ENERGY], high[SFU_AOA_REF_F_ENERGY]);
+
+  for (i = 0; i < 3; i++) {
+    int inside = 1;
+    char name[96];
+    base_time = dc_stream(freezes[i], &first_sample);
+    sfu_aoa_ref_frame(base_time, 37, drift, 12);
+    for (field = 0; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
+      long long value = sfu_aoa_ref_field(field);
+      if (field == SFU_AOA_REF_F_RAW_PHASE || field == SFU_AOA_REF_F_CAL_PHASE) {
+        long long step = (value - center[field]) & 0xFFFF;
+        value = center[field] + (step >= 0x8000 ? step - 0x10000 : step);
+      }
+      if (value < low[field] || value > high[field]) {
+        printf("info field %d is %lld outside %lld to %lld\n", field, value, low[field],
+               high[field]);
+        inside = 0;
+      }
+    }
+    snprintf(name, sizeof(name), "freeze at b_0 - %d/8 N within the bounds", freezes[i]);
+    check(inside, name, inside, 1);
+  }
+}
+
 int main(void) {
   test_cordic();
   test_interpolation();
@@ -684,6 +778,7 @@ int main(void) {
   test_channel(0.0, 0.0, 0.0, 0.0);
   test_channel(0.7, 1.0, -1.0, 20.0);
   test_channel(-1.1, -2.0, 1.5, -20.0);
+  test_dc_bounds();
   test_calibration();
 
   printf("%s (%d failures)\n", failures ? "FAIL" : "PASS", failures);
