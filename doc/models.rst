@@ -286,3 +286,164 @@ B existed, with B's calls interleaved.
 The testbench ``dv/models/test/sfu_models_tb.sv`` (file list
 ``sfu_models_tb.f``) calls the models through the package and repeats
 the arrival, ranging and shaper checks in the simulator.
+
+Angle-of-arrival reference model
+--------------------------------
+
+``dv/aoa/models/sfu_aoa_ref.c`` predicts the result entries of
+``sfu_aoa`` from the block's specification alone. It sees what the block
+sees: the testbench reports every clock cycle it drives, with the cycle's
+system time, the valid bits and both antennas' ADC codes, either through
+``sfu_aoa_ref_drive``, which also runs the channel for both antennas, or
+through ``sfu_aoa_ref_record`` for codes of its own. The model keeps the
+last 2^20 cycles. A frame with status 0 to 4 is then predicted from the
+four frame values of the block's own entry (b_0's time, S, d and s_e).
+
+The model finds the sample whose recorded time is the base time, lays
+the periods out from it with the slip rule, corrects the samples of both
+antennas, and computes the taps, the 16-bit operands, the saturating sums,
+the noise floor, the threshold and leading edge, the normalization, the
+CORDIC, the calibrated phase with the span, the table angle, C, R and the
+status. Sample n of the record is counted from the first recorded cycle,
+so a timebase load in mid-frame does not move the periods. The path time
+is the recorded time of sample b_M + k, and the marker base b_M is period
+S − 1. Note that the marker period ends at b_S like any other, so it is
+one sample short when the slip rule gives −1 at boundary S.
+
+The host-side values are the model's own copies, set through its setup
+calls: the DC shift, ``ANGLE_CFG``, ``SPAN``, ``OFFSET``, the table and the
+code. The DC shift is stamped on every recorded cycle, so it must be set
+when the block's register is written. ``sfu_aoa_ref_check_entry`` compares
+all ten words of an entry but the tag and prints the first field that
+differs. The words the model gives carry tag 0, and the entries of status
+5 to 8, which carry only status and tag, are left to the testbench.
+
+DC removal
+~~~~~~~~~~
+
+With ``FE_CFG`` = 0 every field is exact. With DC removal on, the model
+runs the front end's estimate cycle by cycle (the pair of cycle c is
+corrected by the estimate after cycle c − 3) and must guess where the
+block froze it, because detection is not visible at the ports. Its
+nominal entry freezes at sample b_0 − N and resumes 300 cycles after the
+marker period, or at the push time the testbench gives. Around that, it
+recomputes the frame for every DC estimate that a freeze from
+b_0 − 2N − 32 to b_0 could have left, widened by one quarter step on
+each of the four components, and keeps the lowest and highest value of
+each field and the set of statuses. This range is the tolerance: a field
+of the block passes when it lies within ``sfu_aoa_ref_field_min`` and
+``sfu_aoa_ref_field_max``, the two phases being compared on the circle
+around the nominal value, and its status is in
+``sfu_aoa_ref_status_mask``. Each component's range is taken at up to
+five values, ends included, in every combination, or at its ends alone
+when a corrected sample could saturate.
+
+The range holds when the model's estimate before the frame is the
+block's. That needs every frame of status 0 to 4 passed to the model in
+order, and at least 16·2^k cycles of valid pairs between one push and the
+next frame's b_0 − 2N, because the model does not see where a frame that
+ends with an error froze the estimate. A testbench that knows the
+detection cycle, for example from ``STATUS`` polled at every other cycle,
+can give it with ``sfu_aoa_ref_set_freeze_time`` and narrow the nominal
+guess, but the range is computed the same way.
+
+In practice the range is narrow. A 37-period frame at N = 1,024, 10 dB
+SNR and ADC offsets of a few steps gave the same raw phase over the whole
+range and E within 0.004 %. A single-chip code, whose taps are single
+samples, is far more sensitive (±130 LSB of raw phase for a tap of 160).
+
+Calibration
+~~~~~~~~~~~
+
+``sfu_aoa_ref_cal_start`` and ``sfu_aoa_ref_cal_abort`` follow the host's
+writes of ``CAL_CTRL``. The testbench offers each frame to the sequence
+with ``sfu_aoa_ref_cal_frame`` after computing it, in the order the block
+pushed them. Frames of status 0, 2 and 3 add their normalized (x, y) to
+the two sums. The frame that completes the sequence returns 1, sets the
+model's offset to the new value and keeps its own result with the old
+one, as the block does. An abort stops a running sequence only.
+
+Truth
+~~~~~
+
+The channel gives the true first-path time of the marker at antenna A's
+ADC port (``sfu_model_arrival_phys``, RMARKER on the line of sight, which
+is the first path), the end of the marker symbol there
+(``sfu_model_marker_end_phys``, for the result latency of 600 cycles),
+and each path's angle and ideal phase of B against A. The reference model
+converts them: ``sfu_aoa_ref_expected_tap`` gives the tap of a marker
+time from the entry's frame values, ``sfu_aoa_ref_phase_units`` and
+``sfu_aoa_ref_angle_units`` convert radians to the entry's units, and
+``sfu_aoa_ref_ideal_table`` gives T_i = round(2^15/π·asin((i − 32)/32)).
+
+Two effects make the entry differ from the ideal geometry even without
+noise. B samples another point of the pulse than A, so at the leading
+edge R differs from the chain gain by up to about 25 % at large angles,
+while the energy over the whole window follows the gain. And in a
+noiseless run with no carrier offset, the ADC's rounding error is the
+same in every chip and every period, which can move the raw phase by
+about 100 LSB. A small carrier offset or some noise removes it.
+
+Functions
+~~~~~~~~~
+
+=================================  =====================================================
+Function                           Arguments and effect
+=================================  =====================================================
+``sfu_aoa_ref_init``               ``fft_n, window``. Clears the record and all state and
+                                   restores the block's reset values.
+``sfu_aoa_ref_set_*``              The model's copies of the DC shift, ``ANGLE_CFG``,
+                                   ``SPAN``, ``OFFSET``, a table entry and a code chip.
+``sfu_aoa_ref_load_ideal_table``   Loads the ideal table.
+``sfu_aoa_ref_record``             One cycle: system time, then valid and codes of A
+                                   and of B.
+``sfu_aoa_ref_drive``              ``t_phys, sys_time, valid``, then outputs A's and B's
+                                   codes from the channel, recorded.
+``sfu_aoa_ref_dc_clear``           Clears the DC estimate from the next recorded cycle.
+``sfu_aoa_ref_set_push_time``      Push of the next frame computed (optional).
+``sfu_aoa_ref_set_freeze_time``    Detection of the next frame computed (optional).
+``sfu_aoa_ref_frame``              ``base_time, symbols, drift, slip_start``. Computes a
+                                   frame. 0 when done, 2 when its samples are missing.
+``sfu_aoa_ref_word``               Word 0 to 9 of the entry, tag 0.
+``sfu_aoa_ref_field``              A field by number, also intermediate values such as
+                                   x, y, σ, P, E_A and E_B at the path and T.
+``sfu_aoa_ref_field_min``, _max    The DC range of a field.
+``sfu_aoa_ref_status_mask``        Statuses within the DC range, one bit each.
+``sfu_aoa_ref_check_entry``        Ten words. 0, or 1 + the first field that differs.
+``sfu_aoa_ref_tap``                ``antenna, period, lag, part``. A tap of the frame.
+``sfu_aoa_ref_sum``                ``kind, k``. P, E_A, E_B of a window tap, N_A, N_B of
+                                   a noise tap.
+``sfu_aoa_ref_corrected``          ``sys_time, antenna, part``. A corrected sample.
+``sfu_aoa_ref_slip``               ``drift, slip_start, period``. The slip at b_period.
+``sfu_aoa_ref_period_base``        Time of b_s from b_0's time, d and s_e.
+``sfu_aoa_ref_marker_base``        Time of b_M.
+``sfu_aoa_ref_cordic`` and others  Each arithmetic step on its own.
+``sfu_aoa_ref_cal_*``              Calibration: start, abort, frame, add, state, count,
+                                   new offset and sums.
+=================================  =====================================================
+
+Self-test of the reference model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make -C dv/aoa/models/test`` runs the C self-test, and
+``make -C dv/aoa/models/test sim`` checks the DPI-C file in the simulator
+with a noiseless channel frame. The C test works through hand-traced
+cases: the CORDIC at the eight octant edges and at (1, 0), where
+−1 >>> i stays −1 and the result is 63,739, and 200,000 vectors against
+a second implementation of the α-table arithmetic. The interpolation is
+checked at segment edges, on a falling segment and over the full range,
+and the ideal table at 0, ±30 and ±90 degrees. C and R are checked at
+ε = 25 and ε = −7, at a shift of −1 and at both clamps. A single-chip code
+makes every tap one sample, so an energy profile placed by hand gives the
+threshold from the peak and from the noise floor, the leading edge with
+E equal to T, the span clamp, ``FIRST_TAP``, ``NO_PATH`` and, with a
+full-scale stream, saturation in the 66th period. Slip schedules for
+three drifts include e = 2^23 exactly. The DC estimate is checked after a
+settled offset and frozen in mid-step, the base time is found across a
+time wrap and after a load, a channel frame gives the tap and the phase of
+the truth, and early and late freezes fall within the DC range.
+
+The specified CORDIC misses the atan2 of normalized vectors by up to
+4.5 LSB, and by more than 2 LSB for about 9 % of them, because of the
+rounded α values and the truncating shifts. The self-test checks 2 LSB
+and reports this as its one failure.
