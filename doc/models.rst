@@ -378,8 +378,8 @@ time from the entry's frame values, ``sfu_aoa_ref_phase_units`` and
 
 Two effects make the entry differ from the ideal geometry even without
 noise. B samples another point of the pulse than A, so at the leading
-edge R differs from the chain gain by up to about 25 % at large angles,
-while the energy over the whole window follows the gain. And in a
+edge R can differ from the chain gain by a quarter or more at large
+angles, while the energy over the whole window follows the gain. And in a
 noiseless run with no carrier offset, the ADC's rounding error is the
 same in every chip and every period, which can move the raw phase by
 about 100 LSB. A small carrier offset or some noise removes it.

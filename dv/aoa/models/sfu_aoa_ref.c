@@ -192,7 +192,7 @@ static void dc_step(dc_state_t *state, int frozen, int store, int *used) {
         *value = 0;
         estimate = 0;
       } else if (!frozen && (cy->valid >> antenna & 1)) {
-        long long mean = ((long long)cy->raw[antenna][part] + cy->raw[antenna][part + 2]) << 19;
+        long long mean = ((long long)cy->raw[antenna][part] + cy->raw[antenna][part + 2]) * (1LL << 19);
         *value = *value - shift_down(*value, k) + shift_down(mean, k);
       }
       state->history[c & 3][antenna][part] = *value;

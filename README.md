@@ -65,6 +65,7 @@ The specification of the ports and registers is `doc/interface.rst`, and
 | `dv/tb/` | top-level environment, model, scoreboard and tests |
 | `dv/unit/` | unit testbenches |
 | `dv/models/` | channel, ADC, remote device and pulse shaper models in C |
+| `dv/aoa/models/` | reference model of the angle-of-arrival block's results in C |
 | `dv/formal/` | SymbiYosys proofs of the correlation engine's schedule |
 | `dv/mutants/` | the mutant table, its draw and run scripts and the equivalence proofs |
 | `dv/gl/` | gate-level testbench wrappers |
