@@ -307,7 +307,8 @@ CORDIC, the calibrated phase with the span, the table angle, C, R and the
 status. Sample n of the record is counted from the first recorded cycle,
 so a timebase load in mid-frame does not move the periods. The path time
 is the recorded time of sample b_M + k, and the marker base b_M is period
-S − 1. Note that the marker period ends at b_S like any other, so it is
+S − 1. A testbench that learns the time of a load a few cycles late can
+correct the cycles recorded since with ``sfu_aoa_ref_retime``. Note that the marker period ends at b_S like any other, so it is
 one sample short when the slip rule gives −1 at boundary S.
 
 The host-side values are the model's own copies, set through its setup
@@ -400,6 +401,8 @@ Function                           Arguments and effect
 ``sfu_aoa_ref_drive``              ``t_phys, sys_time, valid``, then outputs A's and B's
                                    codes from the channel, recorded.
 ``sfu_aoa_ref_dc_clear``           Clears the DC estimate from the next recorded cycle.
+``sfu_aoa_ref_retime``             ``cycles, sys_time``. New times for the last cycles
+                                   recorded, sys_time for the oldest.
 ``sfu_aoa_ref_set_push_time``      Push of the next frame computed (optional).
 ``sfu_aoa_ref_set_freeze_time``    Detection of the next frame computed (optional).
 ``sfu_aoa_ref_frame``              ``base_time, symbols, drift, slip_start``. Computes a
@@ -440,7 +443,8 @@ E equal to T, the span clamp, ``FIRST_TAP``, ``NO_PATH`` and, with a
 full-scale stream, saturation in the 66th period. Slip schedules for
 three drifts include e = 2^23 exactly. The DC estimate is checked after a
 settled offset and frozen in mid-step, the base time is found across a
-time wrap and after a load, a channel frame gives the tap and the phase of
+time wrap, after a load and after a late correction of the recorded
+times, a channel frame gives the tap and the phase of
 the truth, and early and late freezes fall within the DC range.
 
 The specified CORDIC misses the atan2 of normalized vectors by up to

@@ -367,6 +367,18 @@ void sfu_aoa_ref_drive(long long t_phys, long long sys_time, int valid,
 
 void sfu_aoa_ref_dc_clear(void) { pending_clear = 1; }
 
+void sfu_aoa_ref_retime(int cycles, long long sys_time) {
+  long long c;
+
+  if (cycles < 0 || cycles > recorded || cycles > RING_CYCLES) {
+    printf("sfu_aoa_ref_retime: %d cycles not held\n", cycles);
+    return;
+  }
+  for (c = 0; c < cycles; c++) {
+    cycle_at(recorded - cycles + c)->time = wrap_time(sys_time + 128 * c);
+  }
+}
+
 void sfu_aoa_ref_set_push_time(long long sys_time) { push_hint = wrap_time(sys_time); }
 
 void sfu_aoa_ref_set_freeze_time(long long sys_time) { freeze_hint = wrap_time(sys_time); }

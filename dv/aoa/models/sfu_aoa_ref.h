@@ -40,8 +40,11 @@ void sfu_aoa_ref_set_table(int i, int value);
 void sfu_aoa_ref_load_ideal_table(void);
 
 /* samples, one call per clock cycle in order, with that cycle's system time.
-   drive runs the channel models for both antennas at t_phys, records the
-   codes and returns them. set_push_time and set_freeze_time are optional.
+   The model keeps the last 2^20 cycles. drive runs the channel models for
+   both antennas at t_phys, records the codes and returns them. retime gives
+   the last cycles recorded new times, sys_time for the oldest of them and
+   128 more for each later one, for a testbench that learns the time of a
+   load late. set_push_time and set_freeze_time are optional.
    They give the push of the next frame computed, from which the DC
    estimate runs again, and its detection, where the estimate freezes in
    place of b_0 - N (it must lie within the bounds' window). */
@@ -52,6 +55,7 @@ void sfu_aoa_ref_drive(long long t_phys, long long sys_time, int valid,
                        int *a_i0, int *a_q0, int *a_i1, int *a_q1, int *b_i0,
                        int *b_q0, int *b_i1, int *b_q1);
 void sfu_aoa_ref_dc_clear(void);
+void sfu_aoa_ref_retime(int cycles, long long sys_time);
 void sfu_aoa_ref_set_push_time(long long sys_time);
 void sfu_aoa_ref_set_freeze_time(long long sys_time);
 

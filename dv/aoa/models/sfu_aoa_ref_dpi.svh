@@ -53,6 +53,10 @@ import "DPI-C" function void sfu_aoa_ref_drive(
   output int b_q1
 );
 import "DPI-C" function void sfu_aoa_ref_dc_clear();
+import "DPI-C" function void sfu_aoa_ref_retime(
+  input int cycles,
+  input longint sys_time
+);
 import "DPI-C" function void sfu_aoa_ref_set_push_time(input longint sys_time);
 import "DPI-C" function void sfu_aoa_ref_set_freeze_time(input longint sys_time);
 

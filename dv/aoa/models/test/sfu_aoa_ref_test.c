@@ -556,6 +556,18 @@ static void test_time_load(void) {
         (double)(0x0000AB0000LL + 64 * (first + 3 * 256 + 6)));
   check(sfu_aoa_ref_frame(0x7777777700LL, 4, 0, 0) == SFU_AOA_REF_NO_SAMPLES,
         "unknown base time is refused", 0, 0);
+
+  /* 500 cycles recorded under the old time, corrected before going on */
+  start_single_chip(0);
+  record_cycles(1500, 0x100000LL, no_dc, -1, 0, 0);
+  record_cycles(500, 0x100000LL + 128 * 1500, no_dc, 2 * (1500 + 100), 4, 0);
+  sfu_aoa_ref_retime(500, 0x900000LL);
+  record_cycles(2000, 0x900000LL + 128 * 500, no_dc, 2 * (1500 + 100), 4, 0);
+  sfu_aoa_ref_frame(0x900000LL + 64 * 200, 4, 0, 0);
+  check(sfu_aoa_ref_field(SFU_AOA_REF_F_PATH_TIME) == 0x900000LL + 64 * (200 + 3 * 256 + 6) &&
+            sfu_aoa_ref_field(SFU_AOA_REF_F_TAP) == 6,
+        "frame found after a retime", (double)sfu_aoa_ref_field(SFU_AOA_REF_F_PATH_TIME),
+        (double)(0x900000LL + 64 * (200 + 3 * 256 + 6)));
 }
 
 static void test_calibration(void) {
