@@ -53,7 +53,12 @@ import "DPI-C" function void sfu_aoa_ref_drive(
   output int b_q1
 );
 import "DPI-C" function void sfu_aoa_ref_dc_clear();
+import "DPI-C" function void sfu_aoa_ref_retime(
+  input int cycles,
+  input longint sys_time
+);
 import "DPI-C" function void sfu_aoa_ref_set_push_time(input longint sys_time);
+import "DPI-C" function void sfu_aoa_ref_set_freeze_time(input longint sys_time);
 
 // one frame's result
 import "DPI-C" function int sfu_aoa_ref_frame(
