@@ -88,8 +88,8 @@ module sfu_aoa_host_fifo #(
   wire aoa_host_fifo_several;
   wire [LEVEL_W-1:0] aoa_host_fifo_level_up;
   wire [LEVEL_W-1:0] aoa_host_fifo_level_down;
-  wire [AOA_ENTRY_W-1:0] aoa_host_fifo_head_pop;
-  wire [AOA_ENTRY_W-1:0] aoa_host_fifo_head_hold;
+  wire [AOA_ENTRY_W-1:0] aoa_host_fifo_head_next;
+  wire aoa_host_fifo_head_load;
   reg [LEVEL_W-1:0] aoa_host_fifo_level_next;
   reg aoa_host_fifo_empty_next;
   reg aoa_host_fifo_full_next;
@@ -204,21 +204,20 @@ module sfu_aoa_host_fifo #(
 
   // head register
   // It reads as zero while the FIFO is empty. A pop takes the entry behind
-  // the head, or this cycle's push when the popped entry was the last one.
-  // Both candidates are built from registers and the push, and the pop
-  // picks between them last.
+  // the head, or this cycle's push when the popped entry was the last one,
+  // and an empty or flushed FIFO takes this cycle's push. The next head is
+  // picked from registers and the push alone, so the pop only drives the
+  // load enable.
   assign aoa_host_fifo_fill = {AOA_ENTRY_W{aoa_result_push}} & aoa_host_fifo_entry;
-  assign aoa_host_fifo_head_pop = aoa_host_fifo_several ?
+  assign aoa_host_fifo_head_next = (aoa_host_fifo_pop_allowed && aoa_host_fifo_several) ?
       aoa_host_fifo_mem[aoa_host_fifo_next_ptr] : aoa_host_fifo_fill;
-  assign aoa_host_fifo_head_hold = aoa_host_fifo_pop_allowed ? aoa_host_fifo_head :
-      aoa_host_fifo_fill;
+  assign aoa_host_fifo_head_load = aoa_host_fifo_pop | ~aoa_host_fifo_pop_allowed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aoa_host_fifo_head <= {AOA_ENTRY_W{1'b0}};
-    end else begin
-      aoa_host_fifo_head <= aoa_host_fifo_pop_taken ? aoa_host_fifo_head_pop :
-          aoa_host_fifo_head_hold;
+    end else if (aoa_host_fifo_head_load) begin
+      aoa_host_fifo_head <= aoa_host_fifo_head_next;
     end
   end
 
