@@ -159,6 +159,7 @@ module tb_aoa_host;
   int  seen_guard_busy;
   int  seen_code_accepted;
   int  seen_first_cycle_wait;
+  int  checked_accesses;
 
   // Monitor: compares every output with the model in every cycle, then
   // moves the model by the cycle's inputs.
@@ -198,6 +199,7 @@ module tb_aoa_host;
       end
       if (bus.psel && bus.penable && !model.live) seen_first_cycle_wait++;
       if (apb_done) begin
+        checked_accesses++;
         if (bus.pslverr !== model.refused(bus.paddr, bus.pwrite, aoa_acq_busy)) begin
           fail($sformatf(
                "pslverr %b for %s of 0x%03h", bus.pslverr, bus.pwrite ? "write" : "read", bus.paddr
@@ -349,6 +351,7 @@ module tb_aoa_host;
     apply_reset(4);
     run_all();
     wait_cycles(5);
+    $display("tb_aoa_host: %0d cycles, %0d APB accesses checked", cycle, checked_accesses);
     if (errors == 0) begin
       $display("PASS tb_aoa_host");
       $display("1 passed, 0 failed");
