@@ -93,11 +93,11 @@ module sfu_aoa_host #(
 
   // status, results and calibration
   input wire [TIME_W-1:0] sys_time;
-  input wire [2:0] aoa_acq_state;
+  input wire [ACQ_STATE_W-1:0] aoa_acq_state;
   input wire aoa_acq_busy;
   input wire aoa_result_push;
   input wire [AOA_ENTRY_W-1:0] aoa_result_entry;
-  input wire [1:0] aoa_cal_state;
+  input wire [AOA_CAL_STATUS_STATE_W-1:0] aoa_cal_state;
   input wire [AOA_CAL_COUNT_W-1:0] aoa_cal_count;
   input wire aoa_cal_done;
   input wire [AOA_PHASE_W-1:0] aoa_cal_offset;
@@ -122,7 +122,7 @@ module sfu_aoa_host #(
 
   // code, tag and requests
   output wire [TAG_W-1:0] host_tag;
-  output wire [2*FFT_N/CHIP_SAMPLES-1:0] host_code;
+  output wire [AOA_CODE_W-1:0] host_code;
   output wire host_rx_reset;
   output wire host_fifo_flush;
   output wire host_cal_start;

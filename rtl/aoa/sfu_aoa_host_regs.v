@@ -89,13 +89,13 @@ module sfu_aoa_host_regs #(
 
   // status and events
   input wire [TIME_W-1:0] sys_time;
-  input wire [2:0] aoa_acq_state;
+  input wire [ACQ_STATE_W-1:0] aoa_acq_state;
   input wire aoa_acq_busy;
   input wire aoa_result_push;
   input wire aoa_host_fifo_accept;
   input wire aoa_host_fifo_accept_error;
   input wire aoa_host_fifo_drop;
-  input wire [1:0] aoa_cal_state;
+  input wire [AOA_CAL_STATUS_STATE_W-1:0] aoa_cal_state;
   input wire [AOA_CAL_COUNT_W-1:0] aoa_cal_count;
   input wire aoa_cal_done;
   input wire [AOA_PHASE_W-1:0] aoa_cal_offset;
@@ -121,7 +121,7 @@ module sfu_aoa_host_regs #(
 
   // code, tag and requests
   output reg [TAG_W-1:0] host_tag;
-  output reg [2*FFT_N/CHIP_SAMPLES-1:0] host_code;
+  output reg [AOA_CODE_W-1:0] host_code;
   output reg host_rx_reset;
   output reg host_fifo_flush;
   output reg host_cal_start;

@@ -15,6 +15,7 @@ localparam AOA_DRIFT_RATIO_RESET = 16'd10082;
 localparam AOA_MARKER_FRAC_RESET = 8'h80;
 
 // code window
+localparam AOA_CODE_W = 2 * FFT_N / CHIP_SAMPLES;
 localparam AOA_CODE_WORDS = FFT_N / (CHIP_SAMPLES * AOA_CODE_CHIPS_PER_WORD);
 localparam AOA_CODE_INDEX_W = $clog2(AOA_CODE_WORDS);
 
