@@ -3,7 +3,7 @@
 // kept when the FIFO has room after this cycle's flush and pop, otherwise it
 // is dropped and counted. The head entry, the level and the flags are
 // registers of their own, so the FIFO window reaches prdata without a
-// pointer mux, and a pop only picks the next head at the end of the cycle.
+// pointer mux, and a pop only enables the head's load late in the cycle.
 
 module sfu_aoa_host_fifo #(
     parameter FFT_N = 1024,
@@ -114,7 +114,7 @@ module sfu_aoa_host_fifo #(
 
   // acceptance
   // The pop comes from psel and penable late in the cycle, so it only enters
-  // the last gates of the acceptance, the level and the head.
+  // the last gates of the acceptance, the level and the head's load enable.
   assign aoa_host_fifo_pop_allowed = ~aoa_host_fifo_empty & ~host_fifo_flush;
   assign aoa_host_fifo_pop_taken = aoa_host_fifo_pop & aoa_host_fifo_pop_allowed;
   assign aoa_host_fifo_accept = aoa_result_push &
