@@ -1,0 +1,1 @@
+rtl/aoa/sfu_aoa_cal_checker.sv
