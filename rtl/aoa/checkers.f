@@ -1,0 +1,1 @@
+rtl/aoa/sfu_aoa_taps_checker.sv
