@@ -1,1 +1,2 @@
 rtl/aoa/sfu_aoa_taps_checker.sv
+rtl/aoa/sfu_aoa_xprod_checker.sv
