@@ -192,7 +192,7 @@ static void dc_step(dc_state_t *state, int frozen, int store, int *used) {
         *value = 0;
         estimate = 0;
       } else if (!frozen && (cy->valid >> antenna & 1)) {
-        long long mean = ((long long)cy->raw[antenna][part] + cy->raw[antenna][part + 2]) << 19;
+        long long mean = ((long long)cy->raw[antenna][part] + cy->raw[antenna][part + 2]) * (1LL << 19);
         *value = *value - shift_down(*value, k) + shift_down(mean, k);
       }
       state->history[c & 3][antenna][part] = *value;
@@ -366,6 +366,18 @@ void sfu_aoa_ref_drive(long long t_phys, long long sys_time, int valid,
 }
 
 void sfu_aoa_ref_dc_clear(void) { pending_clear = 1; }
+
+void sfu_aoa_ref_retime(int cycles, long long sys_time) {
+  long long c;
+
+  if (cycles < 0 || cycles > recorded || cycles > RING_CYCLES) {
+    printf("sfu_aoa_ref_retime: %d cycles not held\n", cycles);
+    return;
+  }
+  for (c = 0; c < cycles; c++) {
+    cycle_at(recorded - cycles + c)->time = wrap_time(sys_time + 128 * c);
+  }
+}
 
 void sfu_aoa_ref_set_push_time(long long sys_time) { push_hint = wrap_time(sys_time); }
 
