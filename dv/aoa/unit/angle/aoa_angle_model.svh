@@ -91,8 +91,8 @@ class aoa_frame_sums;
     for (int k = 0; k < 64; k++) begin
       p_re[k] = 0;
       p_im[k] = 0;
-      e_a[k] = 0;
-      e_b[k] = 0;
+      e_a[k]  = 0;
+      e_b[k]  = 0;
     end
     noise = 0;
     saturated = 0;
@@ -134,6 +134,8 @@ class aoa_expected;
   int angle;
   int coherence;
   int ratio;
+  int coherence_exp;
+  int ratio_exp;
   int status;
   bit [31:0] words[10];
 
@@ -161,7 +163,7 @@ class aoa_expected;
     for (int k = 0; k < sums.window; k++) begin
       if (sums.energy(k) > threshold) begin
         found = 1;
-        tap = k;
+        tap   = k;
         break;
       end
     end
@@ -198,12 +200,15 @@ class aoa_expected;
       if (sigma_b < 0) sigma_b = 0;
       e_a = sums.e_a[tap] >> sigma_a;
       e_b = sums.e_b[tap] >> sigma_b;
+      coherence_exp = 2 * sigma - sigma_a - sigma_b + 15;
+      ratio_exp = sigma_b - sigma_a + 8;
       if (e_a * e_b == 0) coherence = 0;
       else
         coherence = aoa_angle_model::scaled_quotient(
-            longint'(x) * x + longint'(y) * y, 2 * sigma - sigma_a - sigma_b + 15, e_a * e_b);
+            longint'(x) * x + longint'(y) * y, coherence_exp, e_a * e_b
+        );
       if (e_a == 0) ratio = 65535;
-      else ratio = aoa_angle_model::scaled_quotient(e_b, sigma_b - sigma_a + 8, e_a);
+      else ratio = aoa_angle_model::scaled_quotient(e_b, ratio_exp, e_a);
     end
 
     if (sums.saturated) status = 4;
@@ -233,7 +238,7 @@ class aoa_expected;
 
   function void predict_error(int error_status);
     foreach (words[w]) words[w] = 0;
-    status = error_status;
+    status   = error_status;
     words[0] = error_status;
   endfunction
 endclass

@@ -68,8 +68,15 @@ module tb_aoa_cordic;
           if (errors < 20)
             $error(
                 "(%0d, %0d): phase %0d tag %0d after %0d cycles, expected %0d tag %0d after %0d",
-                want.x, want.y, out_phase, out_tag, cycle - want.cycle, want.phase, want.tag,
-                LATENCY);
+                want.x,
+                want.y,
+                out_phase,
+                out_tag,
+                cycle - want.cycle,
+                want.phase,
+                want.tag,
+                LATENCY
+            );
         end
         checked++;
       end

@@ -1,0 +1,292 @@
+// Squared coherence and power ratio of the path, through one divider.
+// We square and multiply the normalized values in two stages, turn the powers
+// of two into a shift of the numerator, and divide the ratio first, because
+// its operands are ready first. A negative exponent shifts the numerator
+// right, which keeps the floor exact: floor(floor(a / 2^k) / b) equals
+// floor(a / (2^k b)).
+
+module sfu_aoa_angle_quality #(
+    parameter FFT_N  = 1024,
+    parameter WINDOW = 32
+) (
+    clk,
+    rst_n,
+
+    quality_start,
+    quality_abort,
+    quality_x,
+    quality_y,
+    quality_e_a,
+    quality_e_b,
+    quality_shift,
+    quality_shift_a,
+    quality_shift_b,
+
+    quality_done,
+    quality_coherence,
+    quality_ratio
+);
+
+  // The shared size list also sizes the accumulator, which we never use.
+  localparam ACC_WIDTH = 20;
+
+  // The shared lists hold constants of every unit.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_aoa.vh"
+  `include "sfu_aoa_angle.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire quality_start;
+  input wire quality_abort;
+  input wire [AOA_NORM_W-1:0] quality_x;
+  input wire [AOA_NORM_W-1:0] quality_y;
+  input wire [AOA_NORM_W-1:0] quality_e_a;
+  input wire [AOA_NORM_W-1:0] quality_e_b;
+  input wire [AOA_SHIFT_W-1:0] quality_shift;
+  input wire [AOA_SHIFT_W-1:0] quality_shift_a;
+  input wire [AOA_SHIFT_W-1:0] quality_shift_b;
+
+  output reg quality_done;
+  output reg [AOA_QUALITY_W-1:0] quality_coherence;
+  output reg [AOA_QUALITY_W-1:0] quality_ratio;
+
+  localparam HALF_W = AOA_NORM_W / 2;
+  localparam PARTIAL_W = AOA_NORM_W + HALF_W;
+  localparam NUM_W = AOA_DIV_NUM_W;
+  localparam DEN_W = AOA_DIV_DEN_W;
+  localparam SQUARE_W = AOA_SQUARE_W;
+
+  localparam QUALITY_IDLE = 2'd0;
+  localparam QUALITY_PREPARE = 2'd1;
+  localparam QUALITY_RATIO = 2'd2;
+  localparam QUALITY_COHERENCE = 2'd3;
+
+  // stage 1: partial products on bytes of one operand, and the exponents
+  reg signed [PARTIAL_W-1:0] quality_x_low_s1;
+  reg signed [PARTIAL_W-1:0] quality_x_high_s1;
+  reg signed [PARTIAL_W-1:0] quality_y_low_s1;
+  reg signed [PARTIAL_W-1:0] quality_y_high_s1;
+  reg [PARTIAL_W-1:0] quality_e_low_s1;
+  reg [PARTIAL_W-1:0] quality_e_high_s1;
+  reg [AOA_NORM_W-1:0] quality_e_a_s1;
+  reg [AOA_NORM_W-1:0] quality_e_b_s1;
+  reg [AOA_EXP_W-1:0] quality_ratio_exp_s1;
+  reg [AOA_EXP_W-1:0] quality_coh_exp_s1;
+
+  // stage 2: squares, e_A * e_B and the ratio's operands
+  reg [SQUARE_W-1:0] quality_x_square_s2;
+  reg [SQUARE_W-1:0] quality_y_square_s2;
+  reg [SQUARE_W-1:0] quality_e_product_s2;
+  reg [AOA_NORM_W-1:0] quality_e_a_s2;
+  reg [AOA_EXP_W-1:0] quality_coh_exp_s2;
+  reg [NUM_W-1:0] quality_ratio_num_s2;
+  reg quality_ratio_zero_s2;
+
+  // stage 3: x^2 + y^2
+  reg [SQUARE_W-1:0] quality_square_sum_s3;
+  reg [SQUARE_W-1:0] quality_e_product_s3;
+  reg [AOA_EXP_W-1:0] quality_coh_exp_s3;
+
+  // stage 4: the coherence's operands, kept while the ratio divides
+  reg [NUM_W-1:0] quality_coh_num_s4;
+  reg [DEN_W-1:0] quality_coh_den_s4;
+  reg quality_coh_zero_s4;
+  reg quality_coh_saturate_s4;
+
+  // Sequencer and divider
+
+  reg [1:0] quality_state;
+  reg quality_valid_s1;
+  reg quality_valid_s2;
+  reg quality_div_start;
+  reg [NUM_W-1:0] quality_num;
+  reg [DEN_W-1:0] quality_den;
+  reg [AOA_DIV_TRIPLE_W-1:0] quality_triple;
+
+  wire quality_div_done;
+  wire [AOA_QUALITY_W-1:0] quality_div_quotient;
+  wire quality_div_overflow;
+  // The sequencer counts on the divider's done alone.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire quality_div_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quality_state <= QUALITY_IDLE;
+      quality_valid_s1 <= 1'b0;
+      quality_valid_s2 <= 1'b0;
+      quality_div_start <= 1'b0;
+      quality_done <= 1'b0;
+      quality_coherence <= {AOA_QUALITY_W{1'b0}};
+      quality_ratio <= {AOA_QUALITY_W{1'b0}};
+    end else begin
+      quality_done <= 1'b0;
+      quality_div_start <= 1'b0;
+      quality_valid_s1 <= quality_start && !quality_abort;
+      quality_valid_s2 <= quality_valid_s1 && !quality_abort;
+
+      if (quality_abort) begin
+        quality_state <= QUALITY_IDLE;
+      end else begin
+        case (quality_state)
+          QUALITY_IDLE: begin
+            if (quality_start) begin
+              quality_state <= QUALITY_PREPARE;
+            end
+          end
+
+          QUALITY_PREPARE: begin
+            if (quality_valid_s2) begin
+              quality_state <= QUALITY_RATIO;
+              quality_div_start <= 1'b1;
+            end
+          end
+
+          QUALITY_RATIO: begin
+            if (quality_div_done) begin
+              quality_state <= QUALITY_COHERENCE;
+              quality_div_start <= 1'b1;
+              quality_ratio <= (quality_ratio_zero_s2 || quality_div_overflow) ? AOA_QUALITY_MAX :
+                  quality_div_quotient;
+            end
+          end
+
+          QUALITY_COHERENCE: begin
+            if (quality_div_done) begin
+              quality_state <= QUALITY_IDLE;
+              quality_done  <= 1'b1;
+              if (quality_coh_zero_s4) begin
+                quality_coherence <= {AOA_QUALITY_W{1'b0}};
+              end else if (quality_coh_saturate_s4 || quality_div_overflow) begin
+                quality_coherence <= AOA_QUALITY_MAX;
+              end else begin
+                quality_coherence <= quality_div_quotient;
+              end
+            end
+          end
+
+          default: begin
+            quality_state <= QUALITY_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  // ratio operands in, then the coherence operands once the ratio is out
+  always @(posedge clk) begin
+    if (quality_state == QUALITY_PREPARE && quality_valid_s2) begin
+      quality_num <= quality_ratio_num_s2;
+      quality_den <= {{(DEN_W - AOA_NORM_W) {1'b0}}, quality_e_a_s2};
+    end else if (quality_state == QUALITY_RATIO && quality_div_done) begin
+      quality_num <= quality_coh_num_s4;
+      quality_den <= quality_coh_den_s4;
+    end
+    quality_triple <= {1'b0, quality_den, 1'b0} + {2'b00, quality_den};
+  end
+
+  sfu_div #(
+      .NUM_W (NUM_W),
+      .DEN_W (DEN_W),
+      .QUOT_W(AOA_QUALITY_W)
+  ) u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .div_start(quality_div_start),
+      .div_numerator(quality_num),
+      .div_denominator(quality_den),
+      .div_triple_in(quality_triple),
+      .div_busy(quality_div_busy),
+      .div_done(quality_div_done),
+      .div_quotient(quality_div_quotient),
+      .div_overflow(quality_div_overflow)
+  );
+
+  // Stage 1
+
+  wire signed [AOA_NORM_W-1:0] quality_x_signed = quality_x;
+  wire signed [AOA_NORM_W-1:0] quality_y_signed = quality_y;
+  wire signed [HALF_W:0] quality_x_low = {1'b0, quality_x[HALF_W-1:0]};
+  wire signed [HALF_W:0] quality_x_high = {quality_x[AOA_NORM_W-1], quality_x[AOA_NORM_W-1:HALF_W]};
+  wire signed [HALF_W:0] quality_y_low = {1'b0, quality_y[HALF_W-1:0]};
+  wire signed [HALF_W:0] quality_y_high = {quality_y[AOA_NORM_W-1], quality_y[AOA_NORM_W-1:HALF_W]};
+  wire [AOA_EXP_W-1:0] quality_shift_double = {
+    {(AOA_EXP_W - AOA_SHIFT_W - 1) {1'b0}}, quality_shift, 1'b0
+  };
+  wire [AOA_EXP_W-1:0] quality_shift_a_ext = {{(AOA_EXP_W - AOA_SHIFT_W) {1'b0}}, quality_shift_a};
+  wire [AOA_EXP_W-1:0] quality_shift_b_ext = {{(AOA_EXP_W - AOA_SHIFT_W) {1'b0}}, quality_shift_b};
+
+  always @(posedge clk) begin
+    quality_x_low_s1 <= quality_x_signed * quality_x_low;
+    quality_x_high_s1 <= quality_x_signed * quality_x_high;
+    quality_y_low_s1 <= quality_y_signed * quality_y_low;
+    quality_y_high_s1 <= quality_y_signed * quality_y_high;
+    quality_e_low_s1 <= quality_e_a * quality_e_b[HALF_W-1:0];
+    quality_e_high_s1 <= quality_e_a * quality_e_b[AOA_NORM_W-1:HALF_W];
+    quality_e_a_s1 <= quality_e_a;
+    quality_e_b_s1 <= quality_e_b;
+    quality_ratio_exp_s1 <= quality_shift_b_ext - quality_shift_a_ext +
+        AOA_RATIO_BIAS[AOA_EXP_W-1:0];
+    quality_coh_exp_s1 <= quality_shift_double - quality_shift_a_ext -
+        quality_shift_b_ext + AOA_COHERENCE_BIAS[AOA_EXP_W-1:0];
+  end
+
+  // Stage 2
+
+  wire quality_ratio_left_s1 = !quality_ratio_exp_s1[AOA_EXP_W-1];
+  wire [AOA_EXP_W-1:0] quality_ratio_amount_s1 = quality_ratio_left_s1 ? quality_ratio_exp_s1 :
+      -quality_ratio_exp_s1;
+  wire [NUM_W-1:0] quality_e_b_wide_s1 = {{(NUM_W - AOA_NORM_W) {1'b0}}, quality_e_b_s1};
+
+  // The partial squares are signed, and the squares come out positive.
+  wire [SQUARE_W-1:0] quality_x_low_wide_s1 = {
+    {(SQUARE_W - PARTIAL_W) {quality_x_low_s1[PARTIAL_W-1]}}, quality_x_low_s1
+  };
+  wire [SQUARE_W-1:0] quality_y_low_wide_s1 = {
+    {(SQUARE_W - PARTIAL_W) {quality_y_low_s1[PARTIAL_W-1]}}, quality_y_low_s1
+  };
+
+  always @(posedge clk) begin
+    quality_x_square_s2 <= {quality_x_high_s1, {HALF_W{1'b0}}} + quality_x_low_wide_s1;
+    quality_y_square_s2 <= {quality_y_high_s1, {HALF_W{1'b0}}} + quality_y_low_wide_s1;
+    quality_e_product_s2 <= {quality_e_high_s1, {HALF_W{1'b0}}} +
+        {{(SQUARE_W - PARTIAL_W) {1'b0}}, quality_e_low_s1};
+    quality_e_a_s2 <= quality_e_a_s1;
+    quality_ratio_zero_s2 <= (quality_e_a_s1 == {AOA_NORM_W{1'b0}});
+    quality_ratio_num_s2 <= quality_ratio_left_s1 ? (quality_e_b_wide_s1 << quality_ratio_amount_s1) :
+        (quality_e_b_wide_s1 >> quality_ratio_amount_s1);
+    quality_coh_exp_s2 <= quality_coh_exp_s1;
+  end
+
+  // Stage 3
+
+  always @(posedge clk) begin
+    quality_square_sum_s3 <= quality_x_square_s2 + quality_y_square_s2;
+    quality_e_product_s3 <= quality_e_product_s2;
+    quality_coh_exp_s3 <= quality_coh_exp_s2;
+  end
+
+  // Stage 4
+
+  wire quality_coh_left_s3 = !quality_coh_exp_s3[AOA_EXP_W-1];
+  wire [AOA_EXP_W-1:0] quality_coh_amount_s3 = quality_coh_left_s3 ? quality_coh_exp_s3 :
+      -quality_coh_exp_s3;
+  wire [NUM_W-1:0] quality_square_wide_s3 = {{(NUM_W - SQUARE_W) {1'b0}}, quality_square_sum_s3};
+  wire quality_coh_large_s3 = quality_coh_left_s3 &&
+      (quality_coh_exp_s3 >= AOA_COHERENCE_SAT_EXP[AOA_EXP_W-1:0]);
+
+  always @(posedge clk) begin
+    quality_coh_num_s4 <= quality_coh_left_s3 ? (quality_square_wide_s3 << quality_coh_amount_s3) :
+        (quality_square_wide_s3 >> quality_coh_amount_s3);
+    quality_coh_den_s4 <= quality_e_product_s3;
+    quality_coh_zero_s4 <= (quality_e_product_s3 == {SQUARE_W{1'b0}});
+    quality_coh_saturate_s4 <= quality_coh_large_s3 && (quality_square_sum_s3 != {SQUARE_W{1'b0}});
+  end
+
+endmodule
