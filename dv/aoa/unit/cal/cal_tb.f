@@ -1,0 +1,5 @@
+--timescale 1ns/1ps
++incdir+dv/aoa/unit/angle
+-f dv/aoa/unit/angle/angle_rtl.f
+-f rtl/aoa/checkers.f
+dv/aoa/unit/cal/tb_aoa_cal.sv
