@@ -146,7 +146,6 @@ module sfu_aoa_angle #(
   reg [AOA_FLOOR_W-1:0] ang_noise;
   reg ang_found;
   reg [AOA_TAP_INDEX_W-1:0] ang_tap;
-  reg [AOA_E_W-1:0] ang_energy;
   reg [AOA_NORM_W-1:0] ang_x;
   reg [AOA_NORM_W-1:0] ang_y;
   reg [AOA_PHASE_W-1:0] ang_raw;
@@ -208,7 +207,6 @@ module sfu_aoa_angle #(
       ang_noise <= {AOA_FLOOR_W{1'b0}};
       ang_found <= 1'b0;
       ang_tap <= {AOA_TAP_INDEX_W{1'b0}};
-      ang_energy <= {AOA_E_W{1'b0}};
       aoa_result_push <= 1'b0;
       ang_entry <= {AOA_ENTRY_W{1'b0}};
     end else begin
@@ -243,7 +241,6 @@ module sfu_aoa_angle #(
           ang_searched <= 1'b1;
           ang_found <= search_found;
           ang_tap <= search_tap;
-          ang_energy <= search_found ? search_energy : {AOA_E_W{1'b0}};
         end
         if (ang_norm_valid_s3) begin
           ang_wait_phase <= 1'b1;
@@ -508,8 +505,8 @@ module sfu_aoa_angle #(
       ang_frame_entry[AOA_ENTRY_PATH_TIME_LO_LSB+:32] = ang_path_time[31:0];
       ang_frame_entry[AOA_ENTRY_COHERENCE_LSB+:AOA_QUALITY_W] = ang_coherence;
       ang_frame_entry[AOA_ENTRY_RATIO_LSB+:AOA_QUALITY_W] = ang_ratio;
-      ang_frame_entry[AOA_ENTRY_ENERGY_LO_LSB+:32] = ang_energy[31:0];
-      ang_frame_entry[AOA_ENTRY_ENERGY_HI_LSB+:AOA_E_W-32] = ang_energy[AOA_E_W-1:32];
+      ang_frame_entry[AOA_ENTRY_ENERGY_LO_LSB+:32] = search_energy[31:0];
+      ang_frame_entry[AOA_ENTRY_ENERGY_HI_LSB+:AOA_E_W-32] = search_energy[AOA_E_W-1:32];
     end
   end
 

@@ -53,9 +53,12 @@ module sfu_aoa_angle_map #(
 
   localparam DIFF_W = AOA_ANGLE_W + 1;
   localparam FRAC_W = AOA_TABLE_FRAC_W;
+  localparam HALF_FRAC_W = FRAC_W / 2;
+  localparam PARTIAL_W = DIFF_W + HALF_FRAC_W;
   localparam INTERP_W = AOA_INTERP_W;
+  localparam MAP_STAGES = 6;
 
-  reg [4:0] map_valid;
+  reg [MAP_STAGES-1:0] map_valid;
 
   reg signed [AOA_PHASE_W-1:0] map_phase_s1;
   reg signed [AOA_PHASE_W-1:0] map_lo_s1;
@@ -73,14 +76,20 @@ module sfu_aoa_angle_map #(
 
   reg [AOA_PHASE_W-1:0] map_phase_s4;
   reg map_outside_s4;
-  reg signed [AOA_ANGLE_W-1:0] map_below_s4;
+  reg [AOA_ANGLE_W-1:0] map_below_s4;
   reg signed [DIFF_W-1:0] map_slope_s4;
-  reg signed [FRAC_W:0] map_frac_s4;
+  reg [FRAC_W-1:0] map_frac_s4;
 
   reg [AOA_PHASE_W-1:0] map_phase_s5;
   reg map_outside_s5;
   reg [AOA_ANGLE_W-1:0] map_below_s5;
-  reg [AOA_ANGLE_W-1:0] map_step_s5;
+  reg signed [PARTIAL_W-1:0] map_low_s5;
+  reg signed [PARTIAL_W-1:0] map_high_s5;
+
+  reg [AOA_PHASE_W-1:0] map_phase_s6;
+  reg map_outside_s6;
+  reg [AOA_ANGLE_W-1:0] map_below_s6;
+  reg [AOA_ANGLE_W-1:0] map_step_s6;
 
   // psi + 2^15 is psi with its sign bit flipped
   wire [AOA_TABLE_INDEX_W-1:0] map_index_s2 = {
@@ -92,26 +101,31 @@ module sfu_aoa_angle_map #(
   wire map_below_lo_s1 = map_phase_s1 < map_lo_s1;
   wire map_above_hi_s1 = map_phase_s1 > map_hi_s1;
 
+  // the fraction in two halves, each a positive signed operand
+  wire signed [HALF_FRAC_W:0] map_frac_low_s4 = {1'b0, map_frac_s4[HALF_FRAC_W-1:0]};
+  wire signed [HALF_FRAC_W:0] map_frac_high_s4 = {1'b0, map_frac_s4[FRAC_W-1:HALF_FRAC_W]};
+
   // Only bits 25:10 of the product reach the angle, because the sum is taken
   // modulo 2^16 and lies between two table entries.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [INTERP_W-1:0] map_product_s4 = map_slope_s4 * map_frac_s4;
+  wire [INTERP_W-1:0] map_product_s5 = {map_high_s5, {HALF_FRAC_W{1'b0}}} +
+      {{(INTERP_W - PARTIAL_W) {map_low_s5[PARTIAL_W-1]}}, map_low_s5};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_valid <= 5'd0;
+      map_valid <= {MAP_STAGES{1'b0}};
       map_done <= 1'b0;
       map_phase <= {AOA_PHASE_W{1'b0}};
       map_angle <= {AOA_ANGLE_W{1'b0}};
       map_outside <= 1'b0;
     end else begin
-      map_valid <= map_abort ? 5'd0 : {map_valid[3:0], map_start};
-      map_done  <= map_valid[4] && !map_abort;
-      if (map_valid[4]) begin
-        map_phase   <= map_phase_s5;
-        map_outside <= map_outside_s5;
-        map_angle   <= map_below_s5 + map_step_s5;
+      map_valid <= map_abort ? {MAP_STAGES{1'b0}} : {map_valid[MAP_STAGES-2:0], map_start};
+      map_done  <= map_valid[MAP_STAGES-1] && !map_abort;
+      if (map_valid[MAP_STAGES-1]) begin
+        map_phase   <= map_phase_s6;
+        map_outside <= map_outside_s6;
+        map_angle   <= map_below_s6 + map_step_s6;
       end
     end
   end
@@ -139,13 +153,20 @@ module sfu_aoa_angle_map #(
     map_outside_s4 <= map_outside_s3;
     map_below_s4 <= map_below_s3;
     map_slope_s4 <= map_above_s3 - map_below_s3;
-    map_frac_s4 <= {1'b0, map_frac_s3};
+    map_frac_s4 <= map_frac_s3;
 
-    // slope times fraction
+    // slope times each half of the fraction
     map_phase_s5 <= map_phase_s4;
     map_outside_s5 <= map_outside_s4;
     map_below_s5 <= map_below_s4;
-    map_step_s5 <= map_product_s4[AOA_ANGLE_W+FRAC_W-1:FRAC_W];
+    map_low_s5 <= map_slope_s4 * map_frac_low_s4;
+    map_high_s5 <= map_slope_s4 * map_frac_high_s4;
+
+    // joined and shifted down
+    map_phase_s6 <= map_phase_s5;
+    map_outside_s6 <= map_outside_s5;
+    map_below_s6 <= map_below_s5;
+    map_step_s6 <= map_product_s5[AOA_ANGLE_W+FRAC_W-1:FRAC_W];
   end
 
 endmodule

@@ -106,7 +106,7 @@ module sfu_aoa_angle_quality #(
   reg quality_div_start;
   reg [NUM_W-1:0] quality_num;
   reg [DEN_W-1:0] quality_den;
-  reg [AOA_DIV_TRIPLE_W-1:0] quality_triple;
+  wire [AOA_DIV_TRIPLE_W-1:0] quality_triple;
 
   wire quality_div_done;
   wire [AOA_QUALITY_W-1:0] quality_div_quotient;
@@ -188,8 +188,17 @@ module sfu_aoa_angle_quality #(
       quality_num <= quality_coh_num_s4;
       quality_den <= quality_coh_den_s4;
     end
-    quality_triple <= {1'b0, quality_den, 1'b0} + {2'b00, quality_den};
   end
+
+  // 3d in two stages, in time for the divider's second cycle
+  sfu_aoa_add #(
+      .WIDTH(AOA_DIV_TRIPLE_W)
+  ) u_triple (
+      .clk(clk),
+      .aoa_add_a({1'b0, quality_den, 1'b0}),
+      .aoa_add_b({2'b00, quality_den}),
+      .aoa_add_sum(quality_triple)
+  );
 
   sfu_div #(
       .NUM_W (NUM_W),

@@ -61,22 +61,21 @@ module sfu_aoa_angle_search #(
   input wire [AOA_SUM_W-1:0] aoa_xprod_rd_e_a;
   input wire [AOA_SUM_W-1:0] aoa_xprod_rd_e_b;
 
+  // The path's sums hold from done until the next search, because no read
+  // follows the path's. E comes two cycles after done.
   output reg search_done;
   output reg search_found;
   output reg [AOA_TAP_INDEX_W-1:0] search_tap;
   output reg [AOA_SUM_W-1:0] search_p_re;
   output reg [AOA_SUM_W-1:0] search_p_im;
-  output reg [AOA_SUM_W-1:0] search_e_a;
-  output reg [AOA_SUM_W-1:0] search_e_b;
-  output reg [AOA_E_W-1:0] search_energy;
+  output wire [AOA_SUM_W-1:0] search_e_a;
+  output wire [AOA_SUM_W-1:0] search_e_b;
+  output wire [AOA_E_W-1:0] search_energy;
 
   localparam integer LAST_TAP_VALUE = WINDOW - 1;
   localparam [AOA_TAP_INDEX_W-1:0] LAST_TAP = LAST_TAP_VALUE[AOA_TAP_INDEX_W-1:0];
   localparam PRODUCT_W = AOA_FACTOR_PRODUCT_W;
-  localparam LOW_W = AOA_FACTOR_LOW_W;
-  localparam HIGH_W = AOA_E_W - LOW_W;
-  localparam LOW_PRODUCT_W = LOW_W + FACTOR_W;
-  localparam HIGH_PRODUCT_W = HIGH_W + FACTOR_W;
+  localparam SCAN_STAGES = 7;
 
   // Read sequencer
 
@@ -99,15 +98,38 @@ module sfu_aoa_angle_search #(
   reg search_marked;
   reg [AOA_TAP_INDEX_W-1:0] search_candidate;
 
-  // judgment of the scan's last tap, tap 0
-  reg search_valid_s4;
-  reg search_last_s4;
-  reg search_mark_s4;
-  reg [AOA_TAP_INDEX_W-1:0] search_tap_s4;
+  // scan pipeline: port data at s1, E at s3, q_p * E at s6, the mark at s7
+  reg [SCAN_STAGES:1] search_scan_valid;
+  reg [SCAN_STAGES:1] search_scan_last;
+  reg [AOA_TAP_INDEX_W-1:0] search_scan_tap[1:SCAN_STAGES];
+  reg [AOA_SUM_W-1:0] search_e_a_s1;
+  reg [AOA_SUM_W-1:0] search_e_b_s1;
+  wire [AOA_E_W-1:0] search_energy_s3;
+  reg [AOA_E_W-1:0] search_energy_s4;
+  reg [AOA_E_W-1:0] search_energy_s5;
+  reg [AOA_E_W-1:0] search_energy_s6;
+  wire [PRODUCT_W-1:0] search_peak_product_s6;
+  reg search_mark_s7;
 
-  wire search_path_known = search_valid_s4 && search_last_s4;
-  wire search_path_any = search_marked || search_mark_s4;
-  wire [AOA_TAP_INDEX_W-1:0] search_path_tap = search_mark_s4 ? search_tap_s4 : search_candidate;
+  // largest q_p * E of the taps judged so far
+  reg [PRODUCT_W-1:0] search_peak;
+
+  // (q_n * F) >> 4, ready four cycles after the start
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PRODUCT_W-1:0] search_noise_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [AOA_NOISE_THRESHOLD_W-1:0] search_threshold = search_noise_product[PRODUCT_W-1:4];
+
+  wire search_valid_s7 = search_scan_valid[SCAN_STAGES];
+  wire search_last_s7 = search_scan_last[SCAN_STAGES];
+  wire [AOA_TAP_INDEX_W-1:0] search_tap_s7 = search_scan_tap[SCAN_STAGES];
+  wire search_path_known = search_valid_s7 && search_last_s7;
+  wire search_path_any = search_marked || search_mark_s7;
+  wire [AOA_TAP_INDEX_W-1:0] search_path_tap = search_mark_s7 ? search_tap_s7 : search_candidate;
+
+  assign search_e_a = search_e_a_s1;
+  assign search_e_b = search_e_b_s1;
+  assign search_energy = search_energy_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,9 +178,9 @@ module sfu_aoa_angle_search #(
           end
         end
 
-        if (search_valid_s4 && search_mark_s4) begin
+        if (search_valid_s7 && search_mark_s7) begin
           search_marked <= 1'b1;
-          search_candidate <= search_tap_s4;
+          search_candidate <= search_tap_s7;
         end
 
         // read the path tap again, or end without a path
@@ -182,114 +204,84 @@ module sfu_aoa_angle_search #(
     end
   end
 
-  // path sums
+  // Port data, every read
+
   always @(posedge clk) begin
+    search_e_a_s1 <= aoa_xprod_rd_e_a;
+    search_e_b_s1 <= aoa_xprod_rd_e_b;
     if (search_port_path) begin
       search_p_re <= aoa_xprod_rd_p_re;
       search_p_im <= aoa_xprod_rd_p_im;
-      search_e_a <= aoa_xprod_rd_e_a;
-      search_e_b <= aoa_xprod_rd_e_b;
-      search_energy <= {1'b0, aoa_xprod_rd_e_a} + {1'b0, aoa_xprod_rd_e_b};
     end
   end
 
-  // Noise threshold (q_n * F) >> 4, ready three cycles after the start
+  // E in two stages
 
-  reg [LOW_PRODUCT_W-1:4] search_noise_low;
-  reg [HIGH_PRODUCT_W-1:0] search_noise_high;
-  reg [AOA_NOISE_THRESHOLD_W-1:0] search_threshold;
+  sfu_aoa_add #(
+      .WIDTH(AOA_E_W)
+  ) u_energy (
+      .clk(clk),
+      .aoa_add_a({1'b0, search_e_a_s1}),
+      .aoa_add_b({1'b0, search_e_b_s1}),
+      .aoa_add_sum(search_energy_s3)
+  );
 
-  wire [HIGH_PRODUCT_W-1:0] search_noise_upper = search_noise_high +
-      {{(HIGH_PRODUCT_W - FACTOR_W) {1'b0}}, search_noise_low[LOW_PRODUCT_W-1:LOW_W]};
+  // q_p * E and q_n * F in three stages
 
-  // the four bits below the shift are dropped here
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [LOW_PRODUCT_W-1:0] search_noise_low_product = search_noise_factor * search_noise[LOW_W-1:0];
-  /* verilator lint_on UNUSEDSIGNAL */
+  sfu_aoa_factor_mul #(
+      .VALUE_W(AOA_E_W)
+  ) u_peak_product (
+      .clk(clk),
+      .aoa_factor(search_peak_frac),
+      .aoa_factor_value(search_energy_s3),
+      .aoa_factor_product(search_peak_product_s6)
+  );
 
-  always @(posedge clk) begin
-    search_noise_low  <= search_noise_low_product[LOW_PRODUCT_W-1:4];
-    search_noise_high <= search_noise_factor * search_noise[AOA_FLOOR_W-1:LOW_W];
-    search_threshold  <= {search_noise_upper, search_noise_low[LOW_W-1:4]};
-  end
+  sfu_aoa_factor_mul #(
+      .VALUE_W(AOA_FLOOR_W)
+  ) u_noise_product (
+      .clk(clk),
+      .aoa_factor(search_noise_factor),
+      .aoa_factor_value(search_noise),
+      .aoa_factor_product(search_noise_product)
+  );
 
-  // Scan pipeline: E, q_p * E in two stages, then the judgment
+  // Judgment: 256 * E(k) > q_p * E(j) for every j after k
 
-  reg search_valid_s1;
-  reg search_last_s1;
-  reg [AOA_TAP_INDEX_W-1:0] search_tap_s1;
-  reg [AOA_E_W-1:0] search_energy_s1;
-
-  reg search_valid_s2;
-  reg search_last_s2;
-  reg [AOA_TAP_INDEX_W-1:0] search_tap_s2;
-  reg [AOA_E_W-1:0] search_energy_s2;
-  reg [LOW_PRODUCT_W-1:0] search_peak_low_s2;
-  reg [HIGH_PRODUCT_W-1:0] search_peak_high_s2;
-
-  reg search_valid_s3;
-  reg search_last_s3;
-  reg [AOA_TAP_INDEX_W-1:0] search_tap_s3;
-  reg [AOA_E_W-1:0] search_energy_s3;
-  reg [PRODUCT_W-1:0] search_peak_product_s3;
-
-  // largest q_p * E of the taps judged so far
-  reg [PRODUCT_W-1:0] search_peak;
-
-  wire [HIGH_PRODUCT_W-1:0] search_peak_upper_s2 = search_peak_high_s2 +
-      {{(HIGH_PRODUCT_W - FACTOR_W) {1'b0}}, search_peak_low_s2[LOW_PRODUCT_W-1:LOW_W]};
-  wire [PRODUCT_W-1:0] search_energy_scaled_s3 = {search_energy_s3, {AOA_PEAK_SHIFT{1'b0}}};
-  wire [AOA_NOISE_THRESHOLD_W-1:0] search_energy_wide_s3 = {
-    {(AOA_NOISE_THRESHOLD_W - AOA_E_W) {1'b0}}, search_energy_s3
+  wire [PRODUCT_W-1:0] search_energy_scaled_s6 = {search_energy_s6, {AOA_PEAK_SHIFT{1'b0}}};
+  wire [AOA_NOISE_THRESHOLD_W-1:0] search_energy_wide_s6 = {
+    {(AOA_NOISE_THRESHOLD_W - AOA_E_W) {1'b0}}, search_energy_s6
   };
 
+  integer s;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_valid_s1 <= 1'b0;
-      search_valid_s2 <= 1'b0;
-      search_valid_s3 <= 1'b0;
-      search_valid_s4 <= 1'b0;
-      search_last_s1 <= 1'b0;
-      search_last_s2 <= 1'b0;
-      search_last_s3 <= 1'b0;
-      search_last_s4 <= 1'b0;
-      search_mark_s4 <= 1'b0;
-      search_tap_s4 <= {AOA_TAP_INDEX_W{1'b0}};
+      search_scan_valid <= {SCAN_STAGES{1'b0}};
+      search_scan_last <= {SCAN_STAGES{1'b0}};
+      search_mark_s7 <= 1'b0;
       search_peak <= {PRODUCT_W{1'b0}};
     end else begin
-      search_valid_s1 <= search_port_scan && !search_abort;
-      search_valid_s2 <= search_valid_s1 && !search_abort;
-      search_valid_s3 <= search_valid_s2 && !search_abort;
-      search_valid_s4 <= search_valid_s3 && !search_abort;
-      search_last_s1 <= search_port_last;
-      search_last_s2 <= search_last_s1;
-      search_last_s3 <= search_last_s2;
-      search_last_s4 <= search_last_s3;
-      search_tap_s4 <= search_tap_s3;
-
-      // 256 * E(k) > q_p * E(j) for every j after k
-      search_mark_s4 <= (search_energy_wide_s3 > search_threshold) &&
-          (search_energy_scaled_s3 > search_peak);
+      search_scan_valid <= {search_scan_valid[SCAN_STAGES-1:1], search_port_scan} &
+          {SCAN_STAGES{!search_abort}};
+      search_scan_last <= {search_scan_last[SCAN_STAGES-1:1], search_port_last};
+      search_mark_s7 <= (search_energy_wide_s6 > search_threshold) &&
+          (search_energy_scaled_s6 > search_peak);
       if (search_start) begin
         search_peak <= {PRODUCT_W{1'b0}};
-      end else if (search_valid_s3 && (search_peak_product_s3 > search_peak)) begin
-        search_peak <= search_peak_product_s3;
+      end else if (search_scan_valid[SCAN_STAGES-1] && (search_peak_product_s6 > search_peak)) begin
+        search_peak <= search_peak_product_s6;
       end
     end
   end
 
   always @(posedge clk) begin
-    search_tap_s1 <= search_port_tap;
-    search_energy_s1 <= {1'b0, aoa_xprod_rd_e_a} + {1'b0, aoa_xprod_rd_e_b};
-
-    search_tap_s2 <= search_tap_s1;
-    search_energy_s2 <= search_energy_s1;
-    search_peak_low_s2 <= search_peak_frac * search_energy_s1[LOW_W-1:0];
-    search_peak_high_s2 <= search_peak_frac * search_energy_s1[AOA_E_W-1:LOW_W];
-
-    search_tap_s3 <= search_tap_s2;
-    search_energy_s3 <= search_energy_s2;
-    search_peak_product_s3 <= {search_peak_upper_s2, search_peak_low_s2[LOW_W-1:0]};
+    search_scan_tap[1] <= search_port_tap;
+    for (s = 2; s <= SCAN_STAGES; s = s + 1) begin
+      search_scan_tap[s] <= search_scan_tap[s-1];
+    end
+    search_energy_s4 <= search_energy_s3;
+    search_energy_s5 <= search_energy_s4;
+    search_energy_s6 <= search_energy_s5;
   end
 
 endmodule
