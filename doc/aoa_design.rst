@@ -25,7 +25,8 @@ sliding correlator, detector and carrier estimate of acquisition
 (``sfu_acq_corr``, ``sfu_acq_detect``, ``sfu_acq_cfo``), the divider
 ``sfu_div`` and the reset synchronizer. Its own file list
 ``rtl/aoa.f`` holds these with the block's units, and nothing else of the
-baseband. Constants are in ``sfu_aoa.vh``.
+baseband. Constants are in ``sfu_aoa.vh``. The angle unit and the
+calibration are described in ``aoa_angle.rst``.
 
 Unit interfaces
 ---------------
@@ -132,7 +133,10 @@ Acquisition to cross products and angle
      - Pulse: the frame ended. For ``AOA_ST_OK`` it comes with or after the
        marker period's judgment, and the angle unit then waits for
        ``aoa_xprod_done``. For an error the angle unit pushes the error
-       entry at once, and the product unit drops the frame.
+       entry at once, and the product unit drops the frame. A
+       receive-path reset drops the angle unit's computation, so a frame
+       past its OK end but not yet pushed is ended again, with
+       ``AOA_ST_ABORTED``, and that entry is its result.
    * - ``aoa_acq_end_status``
      - 4
      - ``AOA_ST_OK``, ``_LOST_LOCK``, ``_MARKER_TIMEOUT``,
@@ -204,7 +208,9 @@ Angle to host and acquisition
        the frame with it.
    * - ``aoa_result_entry``
      - 320
-     - The entry, word w at bits 32w and up, tag included.
+     - The entry, word w at bits 32w and up, tag included. The tag bits are
+       ``host_tag`` passed through without a register, so an entry carries
+       the counter of its push cycle.
    * - ``aoa_cal_state``, ``aoa_cal_count``
      - 2, 9
      - For ``CAL_STATUS``.

@@ -287,7 +287,8 @@ The raw phase is the phase of antenna B against antenna A. The calibrated
 phase is ψ = (raw − ``OFFSET``) mod 2^16, read as a signed number, so −2^15
 is −π. The span ``SPAN`` gives the lowest and highest valid calibrated
 phase, lo and hi (signed). A ψ below lo is replaced by lo, and one above hi
-by hi, and the frame is flagged outside the span. The angle is the table's
+by hi, and the frame is flagged outside the span. The test against lo comes
+first, so with lo above hi a ψ below lo takes lo. The angle is the table's
 linear interpolation at the clamped ψ. With u = ψ + 2^15 (0 to 65,535),
 i = u >> 10 and f = u mod 1,024,
 
@@ -453,7 +454,8 @@ The two receive chains differ by a constant phase offset, which ``OFFSET``
 removes. The calibration sequence measures it. The host places a
 transmitter at a known angle, writes the calibrated phase that the table
 expects for that angle and the number of frames K (``CAL_CFG``), and writes
-start to ``CAL_CTRL``. The sequence then adds (x, y), the normalized raw P
+start to ``CAL_CTRL``. ``CAL_CFG`` is taken at the start, so a later write
+acts from the next start. The sequence then adds (x, y), the normalized raw P
 at the path defined above, of each of the next K frames whose status is
 ``OK``, ``FIRST_TAP`` or ``OUTSIDE_SPAN``, into two signed sums. Frames
 with any other status are not counted, while a frame outside the span is,
@@ -464,8 +466,11 @@ bits kept), their raw phase is taken with the CORDIC above, and
 the calibration interrupt is set. The frame that completes the sequence
 reports its result with the old offset.
 
-Writing abort stops a running sequence and leaves ``OFFSET`` unchanged.
-Writing start while a sequence runs starts it again from zero. The host may
+Writing abort stops a running sequence and leaves ``OFFSET`` unchanged. An
+abort while no sequence runs changes nothing. Writing start while a sequence
+runs starts it again from zero. The sequence runs until ``OFFSET`` is
+written, about 20 cycles after the push of the K-th counted frame, so a
+start or an abort in that time still acts on it. The host may
 write ``OFFSET`` during a sequence, and the sequence overwrites it at its
 end.
 
