@@ -52,9 +52,9 @@ module sfu_aoa_angle_map #(
   output reg map_outside;
 
   localparam DIFF_W = AOA_ANGLE_W + 1;
-  localparam FRAC_W = AOA_TABLE_FRAC_W;
-  localparam HALF_FRAC_W = FRAC_W / 2;
-  localparam PARTIAL_W = DIFF_W + HALF_FRAC_W;
+  localparam FRACTION_W = AOA_TABLE_FRAC_W;
+  localparam HALF_FRACTION_W = FRACTION_W / 2;
+  localparam PARTIAL_W = DIFF_W + HALF_FRACTION_W;
   localparam INTERP_W = AOA_INTERP_W;
   localparam MAP_STAGES = 6;
 
@@ -72,13 +72,13 @@ module sfu_aoa_angle_map #(
   reg map_outside_s3;
   reg signed [AOA_ANGLE_W-1:0] map_below_s3;
   reg signed [AOA_ANGLE_W-1:0] map_above_s3;
-  reg [FRAC_W-1:0] map_frac_s3;
+  reg [FRACTION_W-1:0] map_fraction_s3;
 
   reg [AOA_PHASE_W-1:0] map_phase_s4;
   reg map_outside_s4;
   reg [AOA_ANGLE_W-1:0] map_below_s4;
   reg signed [DIFF_W-1:0] map_slope_s4;
-  reg [FRAC_W-1:0] map_frac_s4;
+  reg [FRACTION_W-1:0] map_fraction_s4;
 
   reg [AOA_PHASE_W-1:0] map_phase_s5;
   reg map_outside_s5;
@@ -93,7 +93,7 @@ module sfu_aoa_angle_map #(
 
   // psi + 2^15 is psi with its sign bit flipped
   wire [AOA_TABLE_INDEX_W-1:0] map_index_s2 = {
-    ~map_clamped_s2[AOA_PHASE_W-1], map_clamped_s2[AOA_PHASE_W-2:FRAC_W]
+    ~map_clamped_s2[AOA_PHASE_W-1], map_clamped_s2[AOA_PHASE_W-2:FRACTION_W]
   };
   // entries 0 to 63 and 1 to 64, so a six-bit index never passes the end
   wire [AOA_TABLE_W-AOA_ANGLE_W-1:0] map_lower_entries = cfg_table[AOA_TABLE_W-AOA_ANGLE_W-1:0];
@@ -102,13 +102,17 @@ module sfu_aoa_angle_map #(
   wire map_above_hi_s1 = map_phase_s1 > map_hi_s1;
 
   // the fraction in two halves, each a positive signed operand
-  wire signed [HALF_FRAC_W:0] map_frac_low_s4 = {1'b0, map_frac_s4[HALF_FRAC_W-1:0]};
-  wire signed [HALF_FRAC_W:0] map_frac_high_s4 = {1'b0, map_frac_s4[FRAC_W-1:HALF_FRAC_W]};
+  wire signed [HALF_FRACTION_W:0] map_fraction_low_s4 = {
+    1'b0, map_fraction_s4[HALF_FRACTION_W-1:0]
+  };
+  wire signed [HALF_FRACTION_W:0] map_fraction_high_s4 = {
+    1'b0, map_fraction_s4[FRACTION_W-1:HALF_FRACTION_W]
+  };
 
   // Only bits 25:10 of the product reach the angle, because the sum is taken
   // modulo 2^16 and lies between two table entries.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [INTERP_W-1:0] map_product_s5 = {map_high_s5, {HALF_FRAC_W{1'b0}}} +
+  wire [INTERP_W-1:0] map_product_s5 = {map_high_s5, {HALF_FRACTION_W{1'b0}}} +
       {{(INTERP_W - PARTIAL_W) {map_low_s5[PARTIAL_W-1]}}, map_low_s5};
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -146,27 +150,27 @@ module sfu_aoa_angle_map #(
     map_outside_s3 <= map_outside_s2;
     map_below_s3 <= map_lower_entries[map_index_s2*AOA_ANGLE_W+:AOA_ANGLE_W];
     map_above_s3 <= map_upper_entries[map_index_s2*AOA_ANGLE_W+:AOA_ANGLE_W];
-    map_frac_s3 <= map_clamped_s2[FRAC_W-1:0];
+    map_fraction_s3 <= map_clamped_s2[FRACTION_W-1:0];
 
     // slope
     map_phase_s4 <= map_phase_s3;
     map_outside_s4 <= map_outside_s3;
     map_below_s4 <= map_below_s3;
     map_slope_s4 <= map_above_s3 - map_below_s3;
-    map_frac_s4 <= map_frac_s3;
+    map_fraction_s4 <= map_fraction_s3;
 
     // slope times each half of the fraction
     map_phase_s5 <= map_phase_s4;
     map_outside_s5 <= map_outside_s4;
     map_below_s5 <= map_below_s4;
-    map_low_s5 <= map_slope_s4 * map_frac_low_s4;
-    map_high_s5 <= map_slope_s4 * map_frac_high_s4;
+    map_low_s5 <= map_slope_s4 * map_fraction_low_s4;
+    map_high_s5 <= map_slope_s4 * map_fraction_high_s4;
 
     // joined and shifted down
     map_phase_s6 <= map_phase_s5;
     map_outside_s6 <= map_outside_s5;
     map_below_s6 <= map_below_s5;
-    map_step_s6 <= map_product_s5[AOA_ANGLE_W+FRAC_W-1:FRAC_W];
+    map_step_s6 <= map_product_s5[AOA_ANGLE_W+FRACTION_W-1:FRACTION_W];
   end
 
 endmodule

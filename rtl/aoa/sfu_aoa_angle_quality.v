@@ -75,28 +75,28 @@ module sfu_aoa_angle_quality #(
   reg [PARTIAL_W-1:0] quality_e_high_s1;
   reg [AOA_NORM_W-1:0] quality_e_a_s1;
   reg [AOA_NORM_W-1:0] quality_e_b_s1;
-  reg [AOA_EXP_W-1:0] quality_ratio_exp_s1;
-  reg [AOA_EXP_W-1:0] quality_coh_exp_s1;
+  reg [AOA_EXPONENT_W-1:0] quality_ratio_exponent_s1;
+  reg [AOA_EXPONENT_W-1:0] quality_coherence_exponent_s1;
 
   // stage 2: squares, e_A * e_B and the ratio's operands
   reg [SQUARE_W-1:0] quality_x_square_s2;
   reg [SQUARE_W-1:0] quality_y_square_s2;
   reg [SQUARE_W-1:0] quality_e_product_s2;
   reg [AOA_NORM_W-1:0] quality_e_a_s2;
-  reg [AOA_EXP_W-1:0] quality_coh_exp_s2;
-  reg [NUM_W-1:0] quality_ratio_num_s2;
+  reg [AOA_EXPONENT_W-1:0] quality_coherence_exponent_s2;
+  reg [NUM_W-1:0] quality_ratio_dividend_s2;
   reg quality_ratio_zero_s2;
 
   // stage 3: x^2 + y^2
   reg [SQUARE_W-1:0] quality_square_sum_s3;
   reg [SQUARE_W-1:0] quality_e_product_s3;
-  reg [AOA_EXP_W-1:0] quality_coh_exp_s3;
+  reg [AOA_EXPONENT_W-1:0] quality_coherence_exponent_s3;
 
   // stage 4: the coherence's operands, kept while the ratio divides
-  reg [NUM_W-1:0] quality_coh_num_s4;
-  reg [DEN_W-1:0] quality_coh_den_s4;
-  reg quality_coh_zero_s4;
-  reg quality_coh_saturate_s4;
+  reg [NUM_W-1:0] quality_coherence_dividend_s4;
+  reg [DEN_W-1:0] quality_coherence_divisor_s4;
+  reg quality_coherence_zero_s4;
+  reg quality_coherence_saturate_s4;
 
   // Sequencer and divider
 
@@ -104,8 +104,8 @@ module sfu_aoa_angle_quality #(
   reg quality_valid_s1;
   reg quality_valid_s2;
   reg quality_div_start;
-  reg [NUM_W-1:0] quality_num;
-  reg [DEN_W-1:0] quality_den;
+  reg [NUM_W-1:0] quality_dividend;
+  reg [DEN_W-1:0] quality_divisor;
   wire [AOA_DIV_TRIPLE_W-1:0] quality_triple;
 
   wire quality_div_done;
@@ -161,9 +161,9 @@ module sfu_aoa_angle_quality #(
             if (quality_div_done) begin
               quality_state <= QUALITY_IDLE;
               quality_done  <= 1'b1;
-              if (quality_coh_zero_s4) begin
+              if (quality_coherence_zero_s4) begin
                 quality_coherence <= {AOA_QUALITY_W{1'b0}};
-              end else if (quality_coh_saturate_s4 || quality_div_overflow) begin
+              end else if (quality_coherence_saturate_s4 || quality_div_overflow) begin
                 quality_coherence <= AOA_QUALITY_MAX;
               end else begin
                 quality_coherence <= quality_div_quotient;
@@ -182,11 +182,11 @@ module sfu_aoa_angle_quality #(
   // ratio operands in, then the coherence operands once the ratio is out
   always @(posedge clk) begin
     if (quality_state == QUALITY_PREPARE && quality_valid_s2) begin
-      quality_num <= quality_ratio_num_s2;
-      quality_den <= {{(DEN_W - AOA_NORM_W) {1'b0}}, quality_e_a_s2};
+      quality_dividend <= quality_ratio_dividend_s2;
+      quality_divisor  <= {{(DEN_W - AOA_NORM_W) {1'b0}}, quality_e_a_s2};
     end else if (quality_state == QUALITY_RATIO && quality_div_done) begin
-      quality_num <= quality_coh_num_s4;
-      quality_den <= quality_coh_den_s4;
+      quality_dividend <= quality_coherence_dividend_s4;
+      quality_divisor  <= quality_coherence_divisor_s4;
     end
   end
 
@@ -195,8 +195,8 @@ module sfu_aoa_angle_quality #(
       .WIDTH(AOA_DIV_TRIPLE_W)
   ) u_triple (
       .clk(clk),
-      .aoa_add_a({1'b0, quality_den, 1'b0}),
-      .aoa_add_b({2'b00, quality_den}),
+      .aoa_add_a({1'b0, quality_divisor, 1'b0}),
+      .aoa_add_b({2'b00, quality_divisor}),
       .aoa_add_sum(quality_triple)
   );
 
@@ -208,8 +208,8 @@ module sfu_aoa_angle_quality #(
       .clk(clk),
       .rst_n(rst_n),
       .div_start(quality_div_start),
-      .div_numerator(quality_num),
-      .div_denominator(quality_den),
+      .div_numerator(quality_dividend),
+      .div_denominator(quality_divisor),
       .div_triple_in(quality_triple),
       .div_busy(quality_div_busy),
       .div_done(quality_div_done),
@@ -225,11 +225,15 @@ module sfu_aoa_angle_quality #(
   wire signed [HALF_W:0] quality_x_high = {quality_x[AOA_NORM_W-1], quality_x[AOA_NORM_W-1:HALF_W]};
   wire signed [HALF_W:0] quality_y_low = {1'b0, quality_y[HALF_W-1:0]};
   wire signed [HALF_W:0] quality_y_high = {quality_y[AOA_NORM_W-1], quality_y[AOA_NORM_W-1:HALF_W]};
-  wire [AOA_EXP_W-1:0] quality_shift_double = {
-    {(AOA_EXP_W - AOA_SHIFT_W - 1) {1'b0}}, quality_shift, 1'b0
+  wire [AOA_EXPONENT_W-1:0] quality_shift_double = {
+    {(AOA_EXPONENT_W - AOA_SHIFT_W - 1) {1'b0}}, quality_shift, 1'b0
   };
-  wire [AOA_EXP_W-1:0] quality_shift_a_ext = {{(AOA_EXP_W - AOA_SHIFT_W) {1'b0}}, quality_shift_a};
-  wire [AOA_EXP_W-1:0] quality_shift_b_ext = {{(AOA_EXP_W - AOA_SHIFT_W) {1'b0}}, quality_shift_b};
+  wire [AOA_EXPONENT_W-1:0] quality_shift_a_wide = {
+    {(AOA_EXPONENT_W - AOA_SHIFT_W) {1'b0}}, quality_shift_a
+  };
+  wire [AOA_EXPONENT_W-1:0] quality_shift_b_wide = {
+    {(AOA_EXPONENT_W - AOA_SHIFT_W) {1'b0}}, quality_shift_b
+  };
 
   always @(posedge clk) begin
     quality_x_low_s1 <= quality_x_signed * quality_x_low;
@@ -240,17 +244,17 @@ module sfu_aoa_angle_quality #(
     quality_e_high_s1 <= quality_e_a * quality_e_b[AOA_NORM_W-1:HALF_W];
     quality_e_a_s1 <= quality_e_a;
     quality_e_b_s1 <= quality_e_b;
-    quality_ratio_exp_s1 <= quality_shift_b_ext - quality_shift_a_ext +
-        AOA_RATIO_BIAS[AOA_EXP_W-1:0];
-    quality_coh_exp_s1 <= quality_shift_double - quality_shift_a_ext -
-        quality_shift_b_ext + AOA_COHERENCE_BIAS[AOA_EXP_W-1:0];
+    quality_ratio_exponent_s1 <= quality_shift_b_wide - quality_shift_a_wide +
+        AOA_RATIO_BIAS[AOA_EXPONENT_W-1:0];
+    quality_coherence_exponent_s1 <= quality_shift_double - quality_shift_a_wide -
+        quality_shift_b_wide + AOA_COHERENCE_BIAS[AOA_EXPONENT_W-1:0];
   end
 
   // Stage 2
 
-  wire quality_ratio_left_s1 = !quality_ratio_exp_s1[AOA_EXP_W-1];
-  wire [AOA_EXP_W-1:0] quality_ratio_amount_s1 = quality_ratio_left_s1 ? quality_ratio_exp_s1 :
-      -quality_ratio_exp_s1;
+  wire quality_ratio_left_s1 = !quality_ratio_exponent_s1[AOA_EXPONENT_W-1];
+  wire [AOA_EXPONENT_W-1:0] quality_ratio_amount_s1 = quality_ratio_left_s1 ? quality_ratio_exponent_s1 :
+      -quality_ratio_exponent_s1;
   wire [NUM_W-1:0] quality_e_b_wide_s1 = {{(NUM_W - AOA_NORM_W) {1'b0}}, quality_e_b_s1};
 
   // The partial squares are signed, and the squares come out positive.
@@ -268,9 +272,9 @@ module sfu_aoa_angle_quality #(
         {{(SQUARE_W - PARTIAL_W) {1'b0}}, quality_e_low_s1};
     quality_e_a_s2 <= quality_e_a_s1;
     quality_ratio_zero_s2 <= (quality_e_a_s1 == {AOA_NORM_W{1'b0}});
-    quality_ratio_num_s2 <= quality_ratio_left_s1 ? (quality_e_b_wide_s1 << quality_ratio_amount_s1) :
+    quality_ratio_dividend_s2 <= quality_ratio_left_s1 ? (quality_e_b_wide_s1 << quality_ratio_amount_s1) :
         (quality_e_b_wide_s1 >> quality_ratio_amount_s1);
-    quality_coh_exp_s2 <= quality_coh_exp_s1;
+    quality_coherence_exponent_s2 <= quality_coherence_exponent_s1;
   end
 
   // Stage 3
@@ -278,24 +282,24 @@ module sfu_aoa_angle_quality #(
   always @(posedge clk) begin
     quality_square_sum_s3 <= quality_x_square_s2 + quality_y_square_s2;
     quality_e_product_s3 <= quality_e_product_s2;
-    quality_coh_exp_s3 <= quality_coh_exp_s2;
+    quality_coherence_exponent_s3 <= quality_coherence_exponent_s2;
   end
 
   // Stage 4
 
-  wire quality_coh_left_s3 = !quality_coh_exp_s3[AOA_EXP_W-1];
-  wire [AOA_EXP_W-1:0] quality_coh_amount_s3 = quality_coh_left_s3 ? quality_coh_exp_s3 :
-      -quality_coh_exp_s3;
+  wire quality_coherence_left_s3 = !quality_coherence_exponent_s3[AOA_EXPONENT_W-1];
+  wire [AOA_EXPONENT_W-1:0] quality_coherence_amount_s3 = quality_coherence_left_s3 ? quality_coherence_exponent_s3 :
+      -quality_coherence_exponent_s3;
   wire [NUM_W-1:0] quality_square_wide_s3 = {{(NUM_W - SQUARE_W) {1'b0}}, quality_square_sum_s3};
-  wire quality_coh_large_s3 = quality_coh_left_s3 &&
-      (quality_coh_exp_s3 >= AOA_COHERENCE_SAT_EXP[AOA_EXP_W-1:0]);
+  wire quality_coherence_large_s3 = quality_coherence_left_s3 &&
+      (quality_coherence_exponent_s3 >= AOA_COHERENCE_SAT_EXP[AOA_EXPONENT_W-1:0]);
 
   always @(posedge clk) begin
-    quality_coh_num_s4 <= quality_coh_left_s3 ? (quality_square_wide_s3 << quality_coh_amount_s3) :
-        (quality_square_wide_s3 >> quality_coh_amount_s3);
-    quality_coh_den_s4 <= quality_e_product_s3;
-    quality_coh_zero_s4 <= (quality_e_product_s3 == {SQUARE_W{1'b0}});
-    quality_coh_saturate_s4 <= quality_coh_large_s3 && (quality_square_sum_s3 != {SQUARE_W{1'b0}});
+    quality_coherence_dividend_s4 <= quality_coherence_left_s3 ? (quality_square_wide_s3 << quality_coherence_amount_s3) :
+        (quality_square_wide_s3 >> quality_coherence_amount_s3);
+    quality_coherence_divisor_s4 <= quality_e_product_s3;
+    quality_coherence_zero_s4 <= (quality_e_product_s3 == {SQUARE_W{1'b0}});
+    quality_coherence_saturate_s4 <= quality_coherence_large_s3 && (quality_square_sum_s3 != {SQUARE_W{1'b0}});
   end
 
 endmodule

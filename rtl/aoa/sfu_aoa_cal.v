@@ -107,10 +107,10 @@ module sfu_aoa_cal #(
   wire cal_count_frame = cal_frame_push && cal_usable && cal_counting;
   wire cal_last_frame = (aoa_cal_count + 1'b1 == cal_frames);
 
-  wire signed [SUM_W-1:0] cal_frame_x_ext = {
+  wire signed [SUM_W-1:0] cal_frame_x_wide = {
     {(SUM_W - AOA_NORM_W) {cal_frame_x[AOA_NORM_W-1]}}, cal_frame_x
   };
-  wire signed [SUM_W-1:0] cal_frame_y_ext = {
+  wire signed [SUM_W-1:0] cal_frame_y_wide = {
     {(SUM_W - AOA_NORM_W) {cal_frame_y[AOA_NORM_W-1]}}, cal_frame_y
   };
 
@@ -170,8 +170,8 @@ module sfu_aoa_cal #(
       end else if (cal_running) begin
         if (cal_count_frame) begin
           aoa_cal_count <= aoa_cal_count + 1'b1;
-          cal_sum_x <= cal_sum_x + cal_frame_x_ext;
-          cal_sum_y <= cal_sum_y + cal_frame_y_ext;
+          cal_sum_x <= cal_sum_x + cal_frame_x_wide;
+          cal_sum_y <= cal_sum_y + cal_frame_y_wide;
           cal_closing_s1 <= cal_last_frame;
         end
 

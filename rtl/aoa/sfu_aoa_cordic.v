@@ -78,10 +78,10 @@ module sfu_aoa_cordic #(
   reg signed [AOA_CORDIC_W-1:0] cordic_y_s[0:STEPS];
   reg [AOA_PHASE_W-1:0] cordic_z_s[0:STEPS];
 
-  wire signed [AOA_CORDIC_W-1:0] cordic_in_x_ext = {
+  wire signed [AOA_CORDIC_W-1:0] cordic_in_x_wide = {
     {(AOA_CORDIC_W - AOA_NORM_W) {cordic_in_x[AOA_NORM_W-1]}}, cordic_in_x
   };
-  wire signed [AOA_CORDIC_W-1:0] cordic_in_y_ext = {
+  wire signed [AOA_CORDIC_W-1:0] cordic_in_y_wide = {
     {(AOA_CORDIC_W - AOA_NORM_W) {cordic_in_y[AOA_NORM_W-1]}}, cordic_in_y
   };
   wire cordic_in_left = cordic_in_x[AOA_NORM_W-1];
@@ -103,8 +103,8 @@ module sfu_aoa_cordic #(
   integer s;
   always @(posedge clk) begin
     cordic_tag_s[0] <= cordic_in_tag;
-    cordic_x_s[0]   <= cordic_in_left ? -cordic_in_x_ext : cordic_in_x_ext;
-    cordic_y_s[0]   <= cordic_in_left ? -cordic_in_y_ext : cordic_in_y_ext;
+    cordic_x_s[0]   <= cordic_in_left ? -cordic_in_x_wide : cordic_in_x_wide;
+    cordic_y_s[0]   <= cordic_in_left ? -cordic_in_y_wide : cordic_in_y_wide;
     cordic_z_s[0]   <= cordic_in_left ? AOA_HALF_TURN : {AOA_PHASE_W{1'b0}};
 
     for (s = 0; s < STEPS; s = s + 1) begin
