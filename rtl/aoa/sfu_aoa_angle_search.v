@@ -61,8 +61,8 @@ module sfu_aoa_angle_search #(
   input wire [AOA_SUM_W-1:0] aoa_xprod_rd_e_a;
   input wire [AOA_SUM_W-1:0] aoa_xprod_rd_e_b;
 
-  // The path's sums hold from done until the next search, because no read
-  // follows the path's. E comes two cycles after done.
+  // The path's sums hold from done until the next search, and E from two
+  // cycles after done.
   output reg search_done;
   output reg search_found;
   output reg [AOA_TAP_INDEX_W-1:0] search_tap;
@@ -70,7 +70,7 @@ module sfu_aoa_angle_search #(
   output reg [AOA_SUM_W-1:0] search_p_im;
   output wire [AOA_SUM_W-1:0] search_e_a;
   output wire [AOA_SUM_W-1:0] search_e_b;
-  output wire [AOA_E_W-1:0] search_energy;
+  output reg [AOA_E_W-1:0] search_energy;
 
   localparam integer LAST_TAP_VALUE = WINDOW - 1;
   localparam [AOA_TAP_INDEX_W-1:0] LAST_TAP = LAST_TAP_VALUE[AOA_TAP_INDEX_W-1:0];
@@ -88,6 +88,8 @@ module sfu_aoa_angle_search #(
   reg search_port_last;
   reg search_port_path;
   reg [AOA_TAP_INDEX_W-1:0] search_port_tap;
+  reg search_path_s2;
+  reg search_path_s3;
 
   // frame settings
   reg [FACTOR_W-1:0] search_noise_factor;
@@ -129,7 +131,6 @@ module sfu_aoa_angle_search #(
 
   assign search_e_a = search_e_a_s1;
   assign search_e_b = search_e_b_s1;
-  assign search_energy = search_energy_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,6 +142,8 @@ module sfu_aoa_angle_search #(
       search_port_last <= 1'b0;
       search_port_path <= 1'b0;
       search_port_tap <= {AOA_TAP_INDEX_W{1'b0}};
+      search_path_s2 <= 1'b0;
+      search_path_s3 <= 1'b0;
       search_noise_factor <= {FACTOR_W{1'b0}};
       search_peak_frac <= {FACTOR_W{1'b0}};
       search_noise <= {AOA_FLOOR_W{1'b0}};
@@ -157,6 +160,8 @@ module sfu_aoa_angle_search #(
       search_port_last <= search_rd_last;
       search_port_path <= search_rd_path && !search_abort;
       search_port_tap <= aoa_angle_rd_tap;
+      search_path_s2 <= search_done && search_found;
+      search_path_s3 <= search_path_s2;
 
       if (search_abort) begin
         search_rd_scan <= 1'b0;
@@ -212,6 +217,9 @@ module sfu_aoa_angle_search #(
     if (search_port_path) begin
       search_p_re <= aoa_xprod_rd_p_re;
       search_p_im <= aoa_xprod_rd_p_im;
+    end
+    if (search_path_s3) begin
+      search_energy <= search_energy_s3;
     end
   end
 
