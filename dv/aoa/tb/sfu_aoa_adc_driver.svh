@@ -8,6 +8,7 @@ class sfu_aoa_adc_driver;
 
   // system time = phys + time_offset, mod 2^40
   longint time_offset;
+  longint last_cycle;
 
   function new(virtual adc_if vif_a, virtual adc_if vif_b, virtual clk_rst_if vclk);
     this.vif_a = vif_a;
@@ -15,6 +16,15 @@ class sfu_aoa_adc_driver;
     this.vclk = vclk;
     enabled = 1;
     time_offset = 0;
+    last_cycle = -1;
+  endfunction
+
+  // A new offset from cycle first on. Cycles already recorded from there get their times
+  // again in the model.
+  function void set_offset(longint offset, longint first);
+    time_offset = offset;
+    if (last_cycle >= first)
+      sfu_aoa_ref_retime(int'(last_cycle - first + 1), (first * 128 + offset) & TIME_MASK);
   endfunction
 
   task run();
@@ -31,6 +41,7 @@ class sfu_aoa_adc_driver;
 
       // the values driven now belong to the cycle that starts at this edge
       cycle = vclk.cb.cycle + 1;
+      last_cycle = cycle;
       phys = cycle * 128;
       sfu_aoa_ref_drive(phys, (phys + time_offset) & TIME_MASK, enabled, a[0], a[1], a[2], a[3],
                         b[0], b[1], b[2], b[3]);

@@ -133,12 +133,23 @@ class sfu_aoa_env;
     adc.time_offset = wrap40({high[7:0], low} - cycle * 128);
   endtask
 
-  // load bits 39:7 and learn the new offset
+  // Loads bits 39:7 and learns the new offset. The load pulse follows the access, and the
+  // loaded time holds from the cycle after the pulse, which the model is told.
   task time_load(longint value);
+    longint access_cycle;
+    longint offset;
     write_reg(AOA_TIME_LOAD_LO, value[31:0]);
     write_reg(AOA_TIME_LOAD_HI, {24'h0, value[39:32]});
     write_reg(AOA_TIME_LOAD, 32'h1);
+    access_cycle = apb.last_access_cycle;
+    offset = adc.time_offset;
     learn_offset();
+    if (adc.time_offset != wrap40({value[39:7], 7'h0} - (access_cycle + 2) * 128))
+      scoreboard.error($sformatf("TIME_LOAD in cycle %0d: the snapshot is %0d units from the loaded time two cycles later",
+                                 access_cycle, sdiff40(adc.time_offset,
+                                                       {value[39:7], 7'h0} - (access_cycle + 2) * 128)));
+    adc.time_offset = offset;
+    adc.set_offset(wrap40({value[39:7], 7'h0} - (access_cycle + 2) * 128), access_cycle + 2);
   endtask
 
   function longint sys_now();
@@ -390,8 +401,7 @@ class sfu_aoa_env;
 
   // irq rises in the cycle after the push
   function void push_seen(longint irq_cycle, bit dropped);
-    scoreboard.pushed(irq_cycle, dropped);
-    sfu_aoa_ref_set_push_time(wrap40((irq_cycle - 1) * 128 + adc.time_offset));
+    scoreboard.pushed(irq_cycle, dropped, wrap40((irq_cycle - 1) * 128 + adc.time_offset));
   endfunction
 
   // calibration

@@ -25,6 +25,9 @@ class sfu_aoa_scoreboard;
   // may or may not pass detection; 0 allows none.
   int loose_mask;
 
+  // time of the last push, kept or dropped, from which the next frame's DC estimate runs
+  longint last_push_time;
+
   // calibration as the model runs it
   bit cal_running;
 
@@ -55,6 +58,7 @@ class sfu_aoa_scoreboard;
     offset = 0;
     cal_running = 0;
     loose_mask = 0;
+    last_push_time = -1;
   endfunction
 
   function sfu_aoa_expect loose_item();
@@ -92,7 +96,7 @@ class sfu_aoa_scoreboard;
   endfunction
 
   // a push seen at the irq port, kept or dropped
-  function void pushed(longint irq_cycle, bit dropped);
+  function void pushed(longint irq_cycle, bit dropped, longint push_time);
     sfu_aoa_expect item;
     int end_cycle;
     if (awaiting_push.size() == 0 && loose_mask != 0) awaiting_push.push_back(loose_item());
@@ -103,6 +107,9 @@ class sfu_aoa_scoreboard;
     end
     item = awaiting_push.pop_front();
     item.push_cycle = irq_cycle;
+    item.push_time = push_time;
+    item.prior_push_time = last_push_time;
+    last_push_time = push_time;
     item.dropped = dropped;
     item.tag = next_tag;
     next_tag++;
@@ -182,6 +189,9 @@ class sfu_aoa_scoreboard;
   function void check_model(sfu_aoa_expect item, sfu_aoa_entry entry);
     int code;
     sfu_aoa_entry want;
+
+    // the DC estimate runs again from the push before this frame
+    if (item.prior_push_time >= 0) sfu_aoa_ref_set_push_time(item.prior_push_time);
     code = sfu_aoa_ref_frame(entry.base_time(), entry.periods(), entry.drift(), entry.slip_start());
     if (code != AOA_REF_DONE) begin
       error($sformatf("%s: the model could not compute the frame (code %0d): %s", item.what, code,
