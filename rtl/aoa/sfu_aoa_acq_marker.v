@@ -89,7 +89,7 @@ module sfu_aoa_acq_marker #(
       .acq_mul_product(aoa_drift_product)
   );
 
-  // Bits above the residual width are sign copies, since the drift is at most half a sample.
+  // The drift stays under half a sample, so the bits above the residual are sign copies.
   // verilator lint_off UNUSEDSIGNAL
   wire signed [ACQ_STEP_W+DRIFT_RATIO_W:0] aoa_drift_scaled = aoa_drift_product >>> ACQ_DRIFT_SHIFT;
   // verilator lint_on UNUSEDSIGNAL
