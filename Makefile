@@ -18,17 +18,33 @@ PARAMS_n256_c8 := FFT_N=256 CTRL_COUNT=8 ACC_WIDTH=18
 PARAMS_n512 := FFT_N=512
 PARAMS_n512_c4 := FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18
 
+# angle-of-arrival block: the default build and its swept sizes, and the
+# build that needs eight multipliers, which elaboration must refuse with
+# every error naming that reason
+AOA_F := rtl/aoa.f
+AOA_BUILDS := default n256_w16 n256_w32 n512_w16 n512_w32 n512_w64 n1024_w16 n1024_w64
+AOA_PARAMS_default :=
+AOA_PARAMS_n256_w16 := FFT_N=256 WINDOW=16
+AOA_PARAMS_n256_w32 := FFT_N=256 WINDOW=32
+AOA_PARAMS_n512_w16 := FFT_N=512 WINDOW=16
+AOA_PARAMS_n512_w32 := FFT_N=512 WINDOW=32
+AOA_PARAMS_n512_w64 := FFT_N=512 WINDOW=64
+AOA_PARAMS_n1024_w16 := FFT_N=1024 WINDOW=16
+AOA_PARAMS_n1024_w64 := FFT_N=1024 WINDOW=64
+AOA_REFUSED_PARAMS := FFT_N=256 WINDOW=64
+AOA_REFUSED_REASON := too_many_multipliers
+
 TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test'
 CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS) \
   --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants' \
   --step coverage='$(MAKE) -s coverage'
 
-.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang test test-unit test-top elab synth \
-  pnr equiv equiv-routed gl-exchange gl-reset clean
+.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang lint-aoa test test-unit test-top \
+  elab elab-aoa elab-aoa-refused synth pnr equiv equiv-routed gl-exchange gl-reset clean
 
 all: lint elab test
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-aoa
 
 define verilator_one
 	verilator --lint-only -Wall --top-module sfu_top rtl/lint/waivers.vlt -f $(RTL_F) $(addprefix -G,$(PARAMS_$(1)))
@@ -45,6 +61,15 @@ lint-verilator:
 
 lint-slang:
 	$(foreach b,$(BUILDS),$(call slang_one,$(b)))
+
+define aoa_lint_one
+	verilator --lint-only -Wall --top-module sfu_aoa rtl/lint/waivers.vlt -f $(AOA_F) $(addprefix -G,$(AOA_PARAMS_$(1)))
+	slang --quiet --top sfu_aoa -f $(AOA_F) $(addprefix -G,$(AOA_PARAMS_$(1)))
+
+endef
+
+lint-aoa:
+	$(foreach b,$(AOA_BUILDS),$(call aoa_lint_one,$(b)))
 
 check:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit --group top $(CHECK_STEPS)
@@ -79,8 +104,19 @@ define elab_one
 
 endef
 
-elab:
+elab: elab-aoa elab-aoa-refused
 	$(foreach b,$(BUILDS),$(call elab_one,$(b)))
+
+define aoa_elab_one
+	$(ELAB) $(AOA_F) sfu_aoa $(AOA_PARAMS_$(1))
+
+endef
+
+elab-aoa:
+	$(foreach b,$(AOA_BUILDS),$(call aoa_elab_one,$(b)))
+
+elab-aoa-refused:
+	$(ELAB_REFUSED) $(AOA_F) sfu_aoa $(AOA_REFUSED_REASON) $(AOA_REFUSED_PARAMS)
 
 synth:
 	$(SYNTH) $(BUILD)/synth
