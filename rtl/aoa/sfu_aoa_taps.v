@@ -192,10 +192,10 @@ module sfu_aoa_taps #(
   // the cycle that adds offsets 4m to 4m + 3 entry j holds chip m - j and
   // every tap reads one fixed entry. We chose this over selecting each
   // tap's chip from host_code, because at N/4 = 256 and W = 64 that takes
-  // 18 selects of 256 chips whose common select drives some 9,000 mux
-  // inputs in front of the adders. Here a tap reads a flop. The copy starts
-  // one chip before chip 0 and makes exactly one turn per period, whatever
-  // the slips.
+  // 18 selects of 256 chips, some 9,000 two-input muxes, with eight levels
+  // and the fan-out of their selects in front of the adders. Here a tap
+  // reads a flop, and the copy costs N/2 flops. It starts one chip before
+  // chip 0 and makes exactly one turn per period, whatever the slips.
   reg [CODE_W-1:0] taps_code;
   reg [CODE_W-1:0] taps_code_start;
   integer chip;
