@@ -3,6 +3,8 @@
 -f rtl/sfu.f
 rtl/aoa/sfu_aoa_fe.v
 rtl/aoa/sfu_aoa_acq.v
+rtl/aoa/sfu_aoa_acq_marker.v
+rtl/aoa/sfu_aoa_acq_frame.v
 rtl/aoa/sfu_aoa_taps_cell.v
 rtl/aoa/sfu_aoa_taps.v
 rtl/aoa/sfu_aoa_xprod.v

@@ -387,10 +387,12 @@ class sfu_aoa_env;
       cycle = vclk.cb.cycle;
       irq_cycles.push_back(cycle);
       if (!irq_service) continue;
+      scoreboard.irq_pending = 1;
       read_reg(AOA_IRQ_STATUS, status);
       irq_seen |= status[3:0];
       if (status[AOA_IRQ_PUSH]) push_seen(cycle, 0);
       if (status[AOA_IRQ_DROP]) push_seen(cycle, 1);
+      scoreboard.irq_pending = 0;
       if (status[3:0] != 0) write_reg(AOA_IRQ_STATUS, status & 32'hF);
 
       // irq falls in the cycle after the clear

@@ -36,6 +36,9 @@ class sfu_aoa_reader;
     for (int w = 0; w < AOA_WORDS; w++) read(AOA_FIFO_DATA0 + 12'(4 * w), entry.words[w]);
     last_pop_cycle = apb.last_access_cycle;
     got = 1;
+
+    // the push of this entry is matched to its frame first
+    while (scoreboard.irq_pending) @(vclk.cb);
   endtask
 
   // pop and check until count entries arrived or the cycle limit passes

@@ -15,6 +15,9 @@ class sfu_aoa_scoreboard;
   int span_hi;
   int offset;
 
+  // an irq edge whose IRQ_STATUS the push monitor has not read yet
+  bit irq_pending;
+
   // frames awaiting their push, and pushed frames awaiting their pop
   sfu_aoa_expect awaiting_push[$];
   sfu_aoa_expect awaiting_pop[$];
@@ -106,6 +109,8 @@ class sfu_aoa_scoreboard;
       return;
     end
     item = awaiting_push.pop_front();
+    $display("[%0t] %s in cycle %0d: %s", $time, dropped ? "dropped" : "pushed", irq_cycle - 1,
+             item.what);
     item.push_cycle = irq_cycle;
     item.push_time = push_time;
     item.prior_push_time = last_push_time;
