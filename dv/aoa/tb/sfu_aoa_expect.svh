@@ -8,6 +8,8 @@ class sfu_aoa_expect;
 
   // channel truth, for frames the test checks against it
   bit truth;
+  bit check_path;
+  bit check_angle;
   bit single_path;
   real snr_db;
   real ppm;
@@ -42,6 +44,8 @@ class sfu_aoa_expect;
     this.what = what;
     this.status_mask = status_mask;
     truth = 0;
+    check_path = 1;
+    check_angle = 1;
     single_path = 1;
     lost_symbols = 0;
     push_cycle = -1;

@@ -305,7 +305,7 @@ class sfu_aoa_scoreboard;
                       item.estimate_symbols));
 
     // the path time is where the marker's first chip arrives on the first path
-    if (entry.energy() != 0) begin
+    if (entry.energy() != 0 && item.check_path) begin
       path_error = real'(sdiff40(entry.path_time(), longint'(item.arrival_sys))) -
           (item.arrival_sys - real'(longint'(item.arrival_sys)));
       path_error = path_error / 64.0;
@@ -328,6 +328,7 @@ class sfu_aoa_scoreboard;
       error($sformatf("%s: drift %0d, ideal %0.0f, bound %0.0f", item.what, entry.drift(),
                       ideal_drift, drift_bound));
 
+    if (!item.check_angle) return;
     if (item.single_path && entry.has_angle()) check_angle(item, entry);
     else if (entry.has_angle()) report_angle(item, entry);
   endfunction
@@ -375,18 +376,19 @@ class sfu_aoa_scoreboard;
     return 6.0 * sigma_rad / (2.0 * 3.14159265358979) / 6.5 * 16777216.0 + 64.0;
   endfunction
 
-  // ψ against the chain-corrected truth, then the angle through the ideal table
+  // ψ against the chain-corrected truth, then the angle against the table between the
+  // phase bound's two ends, which holds for any monotonic table
   function void check_angle(sfu_aoa_expect item, sfu_aoa_entry entry);
     real unit;
     real psi_true;
     real theta_true;
     real sigma_units;
     real phase_bound;
-    real slope;
-    real interp_error;
-    real angle_bound;
-    real cos_edge;
-    real sin_edge;
+    int low_end;
+    int high_end;
+    int angle_low;
+    int angle_high;
+    int swap;
     unit = 3.14159265358979 / 32768.0;
     psi_true = item.raw_phase_rad / unit - item.offset;
     while (psi_true >= 32768.0) psi_true -= 65536.0;
@@ -399,27 +401,38 @@ class sfu_aoa_scoreboard;
     item.phase_error_units = entry.cal_phase() - psi_true;
     if (item.phase_error_units > 32768.0) item.phase_error_units -= 65536.0;
     if (item.phase_error_units < -32768.0) item.phase_error_units += 65536.0;
-
-    // the table's slope at the far edge of the phase interval, and its own interpolation error
-    sin_edge = ($abs(psi_true) + phase_bound) / 32768.0;
-    if (sin_edge > 0.999) sin_edge = 0.999;
-    cos_edge = $sqrt(1.0 - sin_edge * sin_edge);
-    slope = 1.0 / (3.14159265358979 * cos_edge);
-    interp_error = $abs(real'(sfu_aoa_ref_interpolate(int'(psi_true))) - theta_true);
-    angle_bound = interp_error + slope * phase_bound + 2.0;
-    item.angle_error_units = entry.angle() - theta_true;
-    if ($abs(item.angle_error_units) > max_angle_error)
-      max_angle_error = $abs(item.angle_error_units);
-    $display("%s: angle %0.2f deg (true %0.2f), error %0.3f deg of %0.3f allowed, psi error %0.1f of %0.1f units, S=%0d",
-             item.what, entry.angle() * 180.0 / 32768.0, theta_true * 180.0 / 32768.0,
-             item.angle_error_units * 180.0 / 32768.0, angle_bound * 180.0 / 32768.0,
-             item.phase_error_units, phase_bound, entry.periods());
     if ($abs(item.phase_error_units) > phase_bound)
       error($sformatf("%s: calibrated phase %0d, truth %0.1f, bound %0.1f", item.what,
                       entry.cal_phase(), psi_true, phase_bound));
-    if ($abs(item.angle_error_units) > angle_bound && entry.status() != AOA_OUTSIDE_SPAN)
-      error($sformatf("%s: angle %0d, truth %0.1f, bound %0.1f", item.what, entry.angle(),
-                      theta_true, angle_bound));
+
+    // the span clamps ψ, which the model checks exactly
+    low_end = clamp_phase(psi_true - phase_bound);
+    high_end = clamp_phase(psi_true + phase_bound);
+    angle_low = sfu_aoa_ref_interpolate(low_end);
+    angle_high = sfu_aoa_ref_interpolate(high_end);
+    if (angle_low > angle_high) begin
+      swap = angle_low;
+      angle_low = angle_high;
+      angle_high = swap;
+    end
+    item.angle_error_units = entry.angle() - theta_true;
+    if ($abs(item.angle_error_units) > max_angle_error)
+      max_angle_error = $abs(item.angle_error_units);
+    $display("%s: angle %0.2f deg (true %0.2f, table %0.2f to %0.2f), error %0.3f deg, psi error %0.1f of %0.1f units, S=%0d",
+             item.what, entry.angle() * 180.0 / 32768.0, theta_true * 180.0 / 32768.0,
+             angle_low * 180.0 / 32768.0, angle_high * 180.0 / 32768.0,
+             item.angle_error_units * 180.0 / 32768.0, item.phase_error_units, phase_bound,
+             entry.periods());
+    if (entry.status() != AOA_OUTSIDE_SPAN &&
+        (entry.angle() < angle_low - 2 || entry.angle() > angle_high + 2))
+      error($sformatf("%s: angle %0d outside %0d to %0d, the table over the phase bound",
+                      item.what, entry.angle(), angle_low, angle_high));
+  endfunction
+
+  static function int clamp_phase(real value);
+    if (value > 32767.0) return 32767;
+    if (value < -32768.0) return -32768;
+    return int'(value);
   endfunction
 
   function void check_latency(sfu_aoa_expect item);

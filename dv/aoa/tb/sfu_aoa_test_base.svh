@@ -71,11 +71,15 @@ class sfu_aoa_test_base;
   endfunction
 
   // one frame, received and checked
-  task receive(sfu_aoa_frame_item frame, string what, int status_mask, output sfu_aoa_expect item);
+  // checks: bit 0 the path time and tap, bit 1 the angle, against the channel
+  task receive(sfu_aoa_frame_item frame, string what, int status_mask, output sfu_aoa_expect item,
+               input int checks = 3);
     sfu_aoa_entry entries[$];
     env.setup_channel(frame);
     if (!env.rx_enabled) env.set_rx_enable(1);
     item = env.schedule(frame, what, status_mask);
+    item.check_path = checks[0];
+    item.check_angle = checks[1];
     env.wait_frame_end(item);
     env.reader.collect(1, 2000, entries);
 

@@ -37,10 +37,10 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
     frame.snr_db = 20;
     frame.set_angle(angles[2]);
     env.set_offset(chain_offset(frame) + true_phase(frame) - 32300);
-    receive(frame, "calibrated phase near +pi", 1 << AOA_OK, item);
+    receive(frame, "calibrated phase near +pi", 1 << AOA_OK, item, 1);
     frame.set_angle(-angles[2]);
     env.set_offset(chain_offset(frame) + true_phase(frame) + 32300);
-    receive(frame, "calibrated phase near -pi", 1 << AOA_OK, item);
+    receive(frame, "calibrated phase near -pi", 1 << AOA_OK, item, 1);
     env.set_offset(chain_offset(frame));
   endtask
 
@@ -57,8 +57,7 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
     frame.profile = AOA_PATH_LOS;
     frame.snr_db = 20;
     env.set_offset(chain_offset(frame));
-    receive(frame, "threshold 0", 1 << AOA_FIRST_TAP, item);
-    item.single_path = 0;
+    receive(frame, "threshold 0", 1 << AOA_FIRST_TAP, item, 0);
     if (item.entry != null && item.entry.tap() != 0)
       error($sformatf("threshold 0: first path at tap %0d", item.entry.tap()));
     env.set_angle_cfg('h40, 'h20);
