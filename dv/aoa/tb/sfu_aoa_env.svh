@@ -335,8 +335,10 @@ class sfu_aoa_env;
     // With DC removal on, the model's bounds need 16 * 2^k cycles of samples before a frame.
     lead = frame.lead_cycles;
     if (dc_shift > 0 && lead < (16 << dc_shift) + 200) lead = (16 << dc_shift) + 200;
+    // the first chip leaves when the remote clock reads its time at start_phys, so frames
+    // of one geometry start at one sub-sample phase whatever their clock offset
     start_phys = real'(vclk.cycle + lead) * 128.0;
-    marker_remote = sfu_model_remote_time(longint'(start_phys + real'(frame.preamble) * fft_n * 64.0));
+    marker_remote = wrap40(sfu_model_remote_time(longint'(start_phys)) + frame.preamble * fft_n * 64);
     return schedule_marker(frame, marker_remote, what, status_mask);
   endfunction
 
@@ -412,6 +414,7 @@ class sfu_aoa_env;
     write_reg(AOA_CAL_CTRL, 1 << AOA_CAL_START);
     sfu_aoa_ref_cal_start(expected, frames);
     scoreboard.cal_running = 1;
+    scoreboard.cal_slack = -1;
   endtask
 
   task cal_abort();

@@ -31,8 +31,10 @@ class sfu_aoa_scoreboard;
   // time of the last push, kept or dropped, from which the next frame's DC estimate runs
   longint last_push_time;
 
-  // calibration as the model runs it
+  // calibration as the model runs it; with DC removal on, the widest raw-phase bound of
+  // the frames it counted
   bit cal_running;
+  int cal_slack;
 
   // worst figures of the run
   int max_latency;
@@ -67,6 +69,7 @@ class sfu_aoa_scoreboard;
   function sfu_aoa_expect loose_item();
     sfu_aoa_expect item;
     item = new("entry of an undetermined frame", loose_mask);
+    item.offset = offset;
     return item;
   endfunction
 
@@ -197,6 +200,7 @@ class sfu_aoa_scoreboard;
 
     // the DC estimate runs again from the push before this frame
     if (item.prior_push_time >= 0) sfu_aoa_ref_set_push_time(item.prior_push_time);
+    sfu_aoa_ref_set_offset(item.offset);
     code = sfu_aoa_ref_frame(entry.base_time(), entry.periods(), entry.drift(), entry.slip_start());
     if (code != AOA_REF_DONE) begin
       error($sformatf("%s: the model could not compute the frame (code %0d): %s", item.what, code,
@@ -239,6 +243,7 @@ class sfu_aoa_scoreboard;
     value[AOA_REF_F_ENERGY] = entry.energy();
     value[AOA_REF_F_FLOOR] = entry.noise_floor();
     bad = "";
+    if (cal_running) cal_bounds();
     for (int f = AOA_REF_F_ANGLE; f <= AOA_REF_F_FLOOR; f++) begin
       low  = sfu_aoa_ref_field_min(f);
       high = sfu_aoa_ref_field_max(f);
@@ -255,6 +260,30 @@ class sfu_aoa_scoreboard;
     if (bad != "")
       error($sformatf("%s: with DC removal on,%s\n  got  %s\n  nominal %s", item.what, bad,
                       entry.sprint(), want.sprint()));
+  endfunction
+
+  // The sequence's phase lies within the hull of its frames' raw-phase bounds, unwrapped
+  // around the first frame's nominal phase; cal_slack is the hull's width.
+  int cal_reference;
+  int cal_low;
+  int cal_high;
+
+  function void cal_bounds();
+    int nominal;
+    int low;
+    int high;
+    nominal = int'(sfu_aoa_ref_field(AOA_REF_F_RAW_PHASE));
+    if (cal_slack < 0) begin
+      cal_reference = nominal;
+      cal_low = 0;
+      cal_high = 0;
+    end
+    low = int'($signed(16'(sfu_aoa_ref_field_min(AOA_REF_F_RAW_PHASE) - cal_reference)));
+    high = low + int'((sfu_aoa_ref_field_max(AOA_REF_F_RAW_PHASE) -
+                       sfu_aoa_ref_field_min(AOA_REF_F_RAW_PHASE)) & 16'hFFFF);
+    if (low < cal_low) cal_low = low;
+    if (high > cal_high) cal_high = high;
+    cal_slack = cal_high - cal_low;
   endfunction
 
   // value on the 16-bit circle, within the arc from low to high that holds nominal
@@ -286,6 +315,9 @@ class sfu_aoa_scoreboard;
     int high;
     real path_error;
     real path_bound;
+    real smear;
+    real placement;
+    real placement_bound;
     real expected_tap;
     real ideal_drift;
     real drift_bound;
@@ -316,9 +348,27 @@ class sfu_aoa_scoreboard;
       expected_tap = sfu_aoa_ref_expected_tap(item.arrival_sys, entry.base_time(),
                                               entry.periods(), entry.drift(), entry.slip_start());
       item.tap_error = entry.tap() - expected_tap;
-      if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0))
+      $display("%s: tap %0d, the path at %0.2f (%0.1f ppm), path time %0.2f samples off", item.what,
+               entry.tap(), expected_tap, item.ppm, path_error);
+
+      // The leading edge lies within a sample of a still path. A drifting path sweeps up to
+      // half a sample either side of its tap between slips, which smears E by as much.
+      smear = $abs(real'(entry.drift())) * entry.periods() / 16777216.0;
+      if (smear > 0.5) smear = 0.5;
+      if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0 - smear)) begin
         error($sformatf("%s: first-path tap %0d, the path lies at %0.2f", item.what, entry.tap(),
                         expected_tap));
+        print_profile(entry.tap());
+      end
+
+      // b_0 = A - 3W/4 + jN puts the strongest path 3W/4 into the window, give or take
+      // rounding A to a sample, the slips' half sample, and the drift before the slips start
+      // (s_e periods, and up to two symbols from detection to period 0).
+      placement = expected_tap - 0.75 * window;
+      placement_bound = 1.25 + (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
+      if (item.check_placement && item.single_path && $abs(placement) > placement_bound)
+        error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f allowed",
+                        item.what, placement, 3 * window / 4, placement_bound));
     end
 
     // drift against the clock offset
@@ -328,9 +378,23 @@ class sfu_aoa_scoreboard;
       error($sformatf("%s: drift %0d, ideal %0.0f, bound %0.0f", item.what, entry.drift(),
                       ideal_drift, drift_bound));
 
-    if (!item.check_angle) return;
+    // saturated sums bend the phase, which the model checks exactly
+    if (!item.check_angle || entry.status() == AOA_SATURATED) return;
     if (item.single_path && entry.has_angle()) check_angle(item, entry);
     else if (entry.has_angle()) report_angle(item, entry);
+  endfunction
+
+  // E = E_A + E_B around a tap, from the model's sums of the frame computed last
+  function void print_profile(int tap);
+    string text;
+    longint energy;
+    text = "";
+    for (int k = tap - 3; k <= tap + 4; k++) begin
+      if (k < 0 || k >= window) continue;
+      energy = sfu_aoa_ref_sum(AOA_REF_SUM_E_A, k) + sfu_aoa_ref_sum(AOA_REF_SUM_E_B, k);
+      text = {text, $sformatf(" E(%0d)=%0d", k, energy)};
+    end
+    $display("  profile:%s, threshold %0d", text, sfu_aoa_ref_field(AOA_REF_F_THRESHOLD));
   endfunction
 
   // two paths: the errors are reported, not bounded

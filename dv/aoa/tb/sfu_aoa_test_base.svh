@@ -71,7 +71,8 @@ class sfu_aoa_test_base;
   endfunction
 
   // one frame, received and checked
-  // checks: bit 0 the path time and tap, bit 1 the angle, against the channel
+  // checks against the channel: bit 0 the path time and tap, bit 1 the angle, bit 2 the
+  // window's placement around the path
   task receive(sfu_aoa_frame_item frame, string what, int status_mask, output sfu_aoa_expect item,
                input int checks = 3);
     sfu_aoa_entry entries[$];
@@ -80,6 +81,7 @@ class sfu_aoa_test_base;
     item = env.schedule(frame, what, status_mask);
     item.check_path = checks[0];
     item.check_angle = checks[1];
+    item.check_placement = checks[2];
     env.wait_frame_end(item);
     env.reader.collect(1, 2000, entries);
 

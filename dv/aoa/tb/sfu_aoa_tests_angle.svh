@@ -20,7 +20,7 @@ class sfu_aoa_test_los extends sfu_aoa_test_base;
       frame.snr_db = snr;
       frame.set_angle(-60.0 + 120.0 * i / ((frames > 1) ? frames - 1 : 1));
       env.set_offset(chain_offset(frame));
-      receive(frame, $sformatf("line of sight %0d: %s", i, frame.sprint()), 1 << AOA_OK, item);
+      receive(frame, $sformatf("line of sight %0d: %s", i, frame.sprint()), 1 << AOA_OK, item, 7);
     end
   endtask
 endclass
@@ -99,13 +99,16 @@ class sfu_aoa_test_ppm extends sfu_aoa_test_base;
         frame.set_ppm(offsets[o]);
         frame.set_angle(25.0);
 
-        // P of 1,024 loud periods would clip its 38 bits
+        // one geometry, so the frames differ by their clock offset alone; P of 1,024 loud
+        // periods would clip its 38 bits
+        frame.distance_cm = 300;
+        frame.lead_cycles = 1000;
         frame.amplitude = 32;
         frame.chain_gain_tenths_db = 10;
         frame.derive();
         env.set_offset(chain_offset(frame));
         receive(frame, $sformatf("%0d symbols at %0.0f ppm: %s", lengths[l], offsets[o],
-                                 frame.sprint()), 1 << AOA_OK, item);
+                                 frame.sprint()), 1 << AOA_OK, item, 7);
         taps[o] = -1;
         widths[o] = -1;
         if (item.entry != null && item.entry.has_angle()) begin

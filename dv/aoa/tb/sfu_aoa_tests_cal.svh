@@ -49,7 +49,7 @@ class sfu_aoa_test_calibration extends sfu_aoa_test_base;
       error($sformatf("%s: OFFSET %0d, the model's calibration gives %0d", what, data[15:0],
                       env.scoreboard.offset));
     chain = chain_offset(frame);
-    error_units = int'(16'(data[15:0] - chain));
+    error_units = int'($signed(16'(data[15:0] - chain)));
     item = env.scoreboard.done[$];
     bound = 5.0 * env.scoreboard.phase_sigma(item, frame.preamble - 6) /
         (3.14159265358979 / 32768.0) / $sqrt(frames) + 3.0;

@@ -5,8 +5,13 @@ class sfu_aoa_test_fifo extends sfu_aoa_test_base;
     super.new("aoa_fifo", env);
   endfunction
 
+  // One chain phase and OFFSET serve every frame, since results wait in the FIFO while
+  // later frames arrive.
+  int chain_phase;
+
   virtual task body();
     env.setup_anchor();
+    chain_phase = $urandom_range(0, 359);
     calibrate_apb();
     overflow();
     flush();
@@ -19,9 +24,11 @@ class sfu_aoa_test_fifo extends sfu_aoa_test_base;
     frame = new_frame(24, 32);
     frame.profile = AOA_PATH_LOS;
     frame.snr_db = 20;
+    frame.chain_phase_deg = chain_phase;
+    frame.derive();
     env.setup_channel(frame);
     if (!env.rx_enabled) env.set_rx_enable(1);
-    env.set_offset(chain_offset(frame));
+    if (env.offset != chain_offset(frame)) env.set_offset(chain_offset(frame));
     item = env.schedule(frame, what, 1 << AOA_OK);
     env.wait_frame_end(item, 700);
   endtask
@@ -139,8 +146,9 @@ class sfu_aoa_test_fifo extends sfu_aoa_test_base;
     frame = new_frame(24, 32);
     frame.profile = AOA_PATH_LOS;
     frame.snr_db = 20;
+    frame.chain_phase_deg = chain_phase;
+    frame.derive();
     env.setup_channel(frame);
-    env.set_offset(chain_offset(frame));
     item = env.schedule(frame, what, 1 << AOA_OK);
   endtask
 endclass
@@ -227,16 +235,16 @@ class sfu_aoa_test_code_guard extends sfu_aoa_test_base;
     item = env.schedule(frame, "frame cut by RX_ENABLE", 1 << AOA_ABORTED);
     item.truth = 0;
     wait_state(AOA_RX_SUMMING, frame.preamble * env.fft_n, "frame before RX_ENABLE is cleared");
-    env.read_reg(AOA_CODE_BASE + 12'(4 * 4), old_word);
+    env.read_reg(AOA_CODE_BASE + 12'(4 * 0), old_word);
     env.set_rx_enable(0);
     do begin
-      env.apb.write(AOA_CODE_BASE + 12'(4 * 4), ~old_word, err);
+      env.apb.write(AOA_CODE_BASE + 12'(4 * 0), ~old_word, err);
       cycles.push_back(env.apb.last_access_cycle);
       refused.push_back(err);
     end while (err && cycles.size() < 200);
-    env.read_reg(AOA_CODE_BASE + 12'(4 * 4), reread);
+    env.read_reg(AOA_CODE_BASE + 12'(4 * 0), reread);
     if (reread != ~old_word) error("CODE write after the ABORTED push did not land");
-    env.write_reg(AOA_CODE_BASE + 12'(4 * 4), old_word);
+    env.write_reg(AOA_CODE_BASE + 12'(4 * 0), old_word);
     env.wait_cycles(50);
     push_cycle = item.push_cycle - 1;
     if (item.push_cycle < 0) error("no push of the ABORTED result seen");
@@ -327,8 +335,8 @@ class sfu_aoa_test_resets extends sfu_aoa_test_base;
     bit err;
     int waits;
     kept = '{AOA_ANGLE_CFG, AOA_OFFSET, AOA_TABLE_BASE + 12'(4 * 40), AOA_CODE_BASE + 12'(4 * 2)};
-    foreach (kept[i]) env.read_reg(kept[i], values_before[i]);
     frame_to_summing("frame cut by the receive-path reset", 1 << AOA_ABORTED, item);
+    foreach (kept[i]) env.read_reg(kept[i], values_before[i]);
     env.coverage.sample_reset(1, AOA_RX_SUMMING);
     env.write_reg(AOA_SOFT_RESET, 1 << AOA_SRST_RX);
     raw_access(0, AOA_CTRL, 0, data, err, waits);

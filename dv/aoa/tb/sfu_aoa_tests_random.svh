@@ -233,6 +233,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     sfu_aoa_expect item;
     int expected;
     int angle;
+    int chain;
     bit abort;
     abort = ($urandom_range(0, 2) == 0);
     frame = new(env.fft_n, env.window, env.det_symbols + env.estimate_symbols + 8,
@@ -244,9 +245,11 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     env.cal_start(expected, frames);
     env.coverage.sample_cal(AOA_CAL_RUNNING, 0);
     angle = frame.angle_tenths;
+    chain = frame.chain_phase_deg;
     for (int i = 0; i < (abort ? 1 : frames); i++) begin
       void'(frame.randomize() with {profile == AOA_PATH_LOS; fault == AOA_FRAME_CLEAN;});
       frame.angle_tenths = angle;
+      frame.chain_phase_deg = chain;
       frame.derive();
       receive(frame, $sformatf("calibration frame %0d", i), usable(), item);
     end
@@ -256,8 +259,21 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
       check_cal(AOA_CAL_ABORTED, 1, "random calibration aborted");
     end else begin
       check_cal(AOA_CAL_DONE, frames, "random calibration");
-      check_reg(AOA_OFFSET, env.scoreboard.offset, 32'hFFFF, "OFFSET after a random calibration");
+      check_offset();
     end
+  endtask
+
+  // Exact with DC removal off. With it on, the sums the sequence adds lie within the raw
+  // phase bounds of its frames, and the model then takes the block's value.
+  task check_offset();
+    bit [31:0] data;
+    int difference;
+    env.read_reg(AOA_OFFSET, data);
+    difference = int'($signed(16'(data[15:0] - env.scoreboard.offset)));
+    if ((env.dc_shift == 0 && difference != 0) || $abs(difference) > env.scoreboard.cal_slack + 1)
+      error($sformatf("OFFSET %0d after a random calibration, the model gives %0d (slack %0d)",
+                      data[15:0], env.scoreboard.offset, env.scoreboard.cal_slack));
+    env.set_offset(data[15:0]);
   endtask
 
   // rst_n while idle or inside a frame, then the settings again

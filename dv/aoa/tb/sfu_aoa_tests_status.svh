@@ -63,39 +63,48 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
     env.set_angle_cfg('h40, 'h20);
   endtask
 
-  // The largest noise factor over a weak signal leaves no tap above the threshold. The
-  // signal is set to a tap SNR of about 12 per symbol, which detection at a factor of 2.0
-  // still finds and 15.9 times the floor does not pass; a frame that loses lock instead is
-  // drawn again.
+  // The largest noise factor over a weak signal leaves no tap above the threshold, which
+  // is 15.9 times the noise floor, so the best tap's SNR per symbol must stay under about
+  // 15 while acquisition, at a detection factor of 2.0, still holds the frame. The signal
+  // starts at a tap SNR of 12 and moves by 1 dB a frame: up when the frame is lost, down
+  // when a path passes.
   task no_path();
     sfu_aoa_frame_item frame;
-    bit seen;
+    int seen;
+    int popped;
     real snr;
     snr = 10.0 * $log10(12.0 * 0.951 / env.fft_n);
     env.set_acq('h20, 3, 8, 'h80, 1);
     env.set_angle_cfg('hFF, 'h20);
-    env.scoreboard.loose_mask = (1 << AOA_NO_PATH) | (1 << AOA_LOST_LOCK);
+    env.scoreboard.loose_mask = (1 << AOA_NO_PATH) | (1 << AOA_LOST_LOCK) | angle_statuses();
     seen = 0;
-    for (int i = 0; i < 4 && !seen; i++) begin
+    for (int i = 0; i < 10 && seen == 0; i++) begin
       frame = new_frame();
       frame.profile = AOA_PATH_LOS;
       frame.amplitude = 60;
       env.setup_channel(frame);
       sfu_model_set_link(snr, frame.distance_cm / 100.0, 0.0, frame.ppm, frame.remote_offset);
       if (!env.rx_enabled) env.set_rx_enable(1);
+      popped = env.scoreboard.done.size();
       schedule_only(frame);
       collect_all(4000);
-      foreach (env.scoreboard.done[j])
-      if (env.scoreboard.done[j].entry != null &&
-          env.scoreboard.done[j].entry.status() == AOA_NO_PATH) begin
-        seen = 1;
-        if (env.scoreboard.done[j].entry.energy() != 0 ||
-            env.scoreboard.done[j].entry.angle() != 0 || env.scoreboard.done[j].entry.tap() != 0)
-          error("NO_PATH entry with a path field set");
+      if (env.scoreboard.done.size() == popped) snr += 1.0;
+      for (int j = popped; j < env.scoreboard.done.size(); j++) begin
+        if (env.scoreboard.done[j].entry == null) continue;
+        case (env.scoreboard.done[j].entry.status())
+          AOA_NO_PATH: begin
+            seen++;
+            if (env.scoreboard.done[j].entry.energy() != 0 ||
+                env.scoreboard.done[j].entry.angle() != 0 || env.scoreboard.done[j].entry.tap() != 0)
+              error("NO_PATH entry with a path field set");
+          end
+          AOA_LOST_LOCK: snr += 1.0;
+          default: snr -= 1.0;
+        endcase
       end
-      $display("no path, try %0d: %0sNO_PATH", i, seen ? "" : "no ");
+      $display("no path, try %0d at %0.1f dB: %0d NO_PATH entries", i, snr, seen);
     end
-    if (!seen) error("no NO_PATH entry in four frames");
+    if (seen == 0) error("no NO_PATH entry in ten frames");
     env.set_rx_enable(0);
     env.wait_cycles(2000);
     collect_all(0);
