@@ -351,6 +351,7 @@ class sfu_aoa_env;
     item = new(what, status_mask);
     item.truth = 1;
     item.single_path = (frame.profile == AOA_PATH_LOS);
+    item.second_delay_samples = item.single_path ? 0.0 : frame.second_delay_tenths_ns / 10.0;
     item.snr_db = frame.snr_db;
     item.ppm = frame.ppm;
     item.preamble = frame.preamble;

@@ -15,6 +15,7 @@ class sfu_aoa_expect;
   real snr_db;
   real ppm;
   int preamble;
+  real second_delay_samples;
   real arrival_sys;
   real marker_end_phys;
   real angle_rad;

@@ -341,7 +341,8 @@ class sfu_aoa_scoreboard;
       path_error = real'(sdiff40(entry.path_time(), longint'(item.arrival_sys))) -
           (item.arrival_sys - real'(longint'(item.arrival_sys)));
       path_error = path_error / 64.0;
-      path_bound = item.single_path ? 2.0 : 4.0;
+      // with two paths the leading edge may be the later one
+      path_bound = 2.0 + item.second_delay_samples;
       if (path_error > path_bound || path_error < -path_bound)
         error($sformatf("%s: path time %0.2f samples from the marker's arrival, %0.0f allowed",
                         item.what, path_error, path_bound));
