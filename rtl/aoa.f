@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/sfu_reset_sync.v
 rtl/common/sfu_div.v
+rtl/fe/sfu_fe_sine_rom.v
 rtl/fe/sfu_fe_dc.v
 rtl/fe/sfu_fe_timebase.v
 rtl/acq/sfu_acq_tree.v
@@ -10,6 +11,8 @@ rtl/acq/sfu_acq_corr.v
 rtl/acq/sfu_acq_detect.v
 rtl/acq/sfu_acq_cfo.v
 rtl/aoa/sfu_aoa_fe.v
+rtl/aoa/sfu_aoa_acq_marker.v
+rtl/aoa/sfu_aoa_acq_frame.v
 rtl/aoa/sfu_aoa_acq.v
 rtl/aoa/sfu_aoa_taps_cell.v
 rtl/aoa/sfu_aoa_taps.v
