@@ -234,8 +234,10 @@ Let c(m) be chip m of the code, in {−1, 0, +1}, and let u mod N be taken in
 
 summed over the samples n of period s with n − b_s − k a multiple of four.
 The window taps are k = 0 to W − 1, and the four noise taps are the lags
-k = W/2 + N/2 + i for i = 0 to 3. A tap is exact, 10 + log2(N/4) bits wide,
-and cannot overflow.
+k = W/2 + N/2 + i for i = 0 to 3. A tap is exact and 10 + log2(N/4) bits
+wide. It can leave that range in one case only, a code whose nonzero chips
+are all −1 met by samples that all sit at −512, where the tap wraps to
+−2^(9 + log2(N/4)). No usable code gives this.
 
 Cross products and sums
 ~~~~~~~~~~~~~~~~~~~~~~~
