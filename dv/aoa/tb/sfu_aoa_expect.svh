@@ -1,0 +1,68 @@
+// What a test expects of one frame that passes detection
+
+class sfu_aoa_expect;
+  string what;
+
+  // allowed status codes, one bit each
+  int status_mask;
+
+  // channel truth, for frames the test checks against it
+  bit truth;
+  bit check_path;
+  bit check_angle;
+  bit single_path;
+  real snr_db;
+  real ppm;
+  int preamble;
+  real arrival_sys;
+  real marker_end_phys;
+  real angle_rad;
+  real raw_phase_rad;
+  real signal_power;
+
+  // symbols a back-to-back frame may lose while the previous result is computed
+  int lost_symbols;
+
+  // settings in force for the frame
+  int det_symbols;
+  int estimate_symbols;
+  int offset;
+
+  // filled by the push monitor and the scoreboard
+  longint push_cycle;
+  longint push_time;
+  longint prior_push_time;
+  bit dropped;
+  bit [7:0] tag;
+  int latency;
+  sfu_aoa_entry entry;
+  real angle_error_units;
+  real phase_error_units;
+  real tap_error;
+
+  function new(string what, int status_mask);
+    this.what = what;
+    this.status_mask = status_mask;
+    truth = 0;
+    check_path = 1;
+    check_angle = 1;
+    single_path = 1;
+    lost_symbols = 0;
+    push_cycle = -1;
+    push_time = -1;
+    prior_push_time = -1;
+    dropped = 0;
+    latency = -1;
+    offset = 0;
+    det_symbols = 3;
+    estimate_symbols = 8;
+  endfunction
+
+  static function int mask_of(bit [3:0] status);
+    return 1 << status;
+  endfunction
+
+  function bit allows(bit [3:0] status);
+    return status_mask[status];
+  endfunction
+endclass
