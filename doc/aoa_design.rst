@@ -28,6 +28,138 @@ sliding correlator, detector and carrier estimate of acquisition
 baseband. Constants are in ``sfu_aoa.vh``. The angle unit and the
 calibration are described in ``aoa_angle.rst``.
 
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Files
+     - Description
+   * - Front end
+     - ``sfu_aoa_fe``
+     - Below
+   * - Acquisition
+     - ``sfu_aoa_acq``, ``sfu_aoa_acq_frame``, ``sfu_aoa_acq_marker``
+     - Below
+   * - Tap correlators
+     - ``sfu_aoa_taps``, ``sfu_aoa_taps_cell``
+     - Below
+   * - Cross products
+     - ``sfu_aoa_xprod``
+     - Below
+   * - Angle and calibration
+     - ``sfu_aoa_angle`` and its parts, ``sfu_aoa_cordic``, ``sfu_aoa_cal``
+     - :doc:`aoa_angle`
+   * - Host interface
+     - ``sfu_aoa_host``, ``sfu_aoa_host_apb``, ``sfu_aoa_host_regs``, ``sfu_aoa_host_fifo``
+     - :doc:`aoa_host`
+
+Front end
+~~~~~~~~~
+
+Each antenna has its own ``sfu_fe_dc``, the baseband's capture register and
+DC loop, with one time-constant setting and one freeze for both. The
+corrected Q9.2 pairs are saturated to ten bits and come out three cycles
+after the ADC port, and ``sfu_fe_timebase`` runs beside them. The port time
+of each pair travels down the same pipeline, so ``aoa_fe_time`` stays exact
+across a timebase load.
+
+Acquisition
+~~~~~~~~~~~
+
+``sfu_acq_corr``, ``sfu_acq_detect`` and ``sfu_acq_cfo`` run on antenna A as
+in the ranging receiver, except that nothing is derotated. The frame
+control (``sfu_aoa_acq_frame``) takes the detected chip phase, starts period
+0 at the first cycle whose pair holds b_0 at least two cycles after the hit,
+and from then on follows the period boundaries at the front end's output, so
+that the marker decision of each tracked symbol judges the period that holds
+it. The lane of b_0 is (3W/4) mod 2 and therefore fixed by the build.
+
+When the carrier estimate is out, ``sfu_aoa_acq_marker`` scales its step
+into the drift d and looks up the cosine and sine of the carrier step per
+symbol in the baseband's ``sfu_fe_sine_rom``, with the step rounded to
+2^-10 turn (at most 0.18 degrees off). Every later pair product of
+``sfu_acq_cfo`` is turned back by that step, and the marker test is then
+exact arithmetic on the table values. The slip for boundary s + 2 is set in
+the cycle after the close of period s. The judgment of period s comes 3W/8
++ 24 to 3W/8 + 29 cycles after the cycle that holds b_{s+1}, which leaves
+four cycles of margin to ``AOA_JUDGE_DELAY`` at every build. A
+receive-path reset after the OK end but before the push sends a second end
+with ``ABORTED``, and the angle unit then pushes that instead.
+
+Tap correlators
+~~~~~~~~~~~~~~~
+
+The unit counts the samples of each period at the front end's output,
+applies the slip at the period's end and hands every sample to the taps of
+its lag modulo four, so a tap adds at most one sample a cycle. Each tap reads
+its chip from a fixed place of a rotating copy of the code (N/2 flops).
+Selecting the chip from ``host_code`` instead would put about 9,000
+two-input multiplexers in front of the adders at N = 1,024 and W = 64. The
+cycle that adds the last sample of a period copies all 2W + 8 taps into the
+holding bank, two cycles after the front end's output held that sample, and
+the adders start the next period in the cycle after, with no gap.
+
+Cross products
+~~~~~~~~~~~~~~
+
+Each of the M multipliers owns every M-th tap and works through it in seven
+steps (three for P with the three-multiply product, two for each energy),
+the noise taps first with four steps each, all multipliers in step. A
+multiplier's own sums form a ring whose head is always the tap being
+summed, so an update reads the head and writes the tail, and the ring is
+back in tap order after every period. The first judged period of a frame
+writes the sums and later ones add. ``aoa_xprod_done`` follows the close of
+the marker period by ``AOA_JUDGE_DELAY`` + T + 7 cycles, with T the length of
+the schedule. Besides the multiplier count, a second elaboration check
+refuses a build whose schedule would not fit its budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N, W
+     - M
+     - Schedule T (cycles)
+     - Close to done (cycles)
+   * - 256, 16
+     - 2
+     - 64
+     - 109
+   * - 256, 32
+     - 4
+     - 60
+     - 111
+   * - 512, 16
+     - 1
+     - 128
+     - 173
+   * - 512, 32
+     - 2
+     - 120
+     - 171
+   * - 512, 64
+     - 3
+     - 162
+     - 225
+   * - 1,024, 16
+     - 1
+     - 128
+     - 173
+   * - 1,024, 32
+     - 1
+     - 240
+     - 291
+   * - 1,024, 64
+     - 2
+     - 232
+     - 295
+
+The angle unit adds 79 to 127 cycles from ``aoa_xprod_done`` to the push at
+W = 16 to 64 when a path is found (the unit tests of the cross products and
+the angle unit print these figures).
+
 Unit interfaces
 ---------------
 
