@@ -21,5 +21,6 @@ rtl/aoa/sfu_aoa_host_regs.v
 rtl/aoa/sfu_aoa_host_fifo.v
 rtl/aoa/sfu_aoa_host.v
 rtl/aoa/sfu_aoa.v
+-f rtl/aoa/checkers.f
 -f dv/aoa/tb/bench.f
 dv/aoa/tb/tb_system.sv
