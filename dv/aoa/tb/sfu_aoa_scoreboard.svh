@@ -95,6 +95,19 @@ class sfu_aoa_scoreboard;
     while (awaiting_pop.size() > 0) done.push_back(awaiting_pop.pop_front());
   endfunction
 
+  // a flush that kept the entry pushed in its own cycle
+  function void flushed_except(sfu_aoa_expect kept);
+    sfu_aoa_expect item;
+    while (awaiting_pop.size() > 0) begin
+      item = awaiting_pop.pop_front();
+      if (item == kept) begin
+        awaiting_pop.push_front(item);
+        return;
+      end
+      done.push_back(item);
+    end
+  endfunction
+
   // frames that never reach the FIFO, such as those cut by a flush or a reset
   function void forget_pending();
     awaiting_push.delete();
@@ -408,23 +421,23 @@ class sfu_aoa_scoreboard;
              item.angle_error_units * 180.0 / 32768.0, entry.tap(), item.tap_error);
   endfunction
 
-  // Per-symbol SNR of the leading-edge tap. The first path's sampled pulse keeps at least
-  // 9 % of its peak energy there, averaged over the sub-sample phases that the drift
-  // sweeps, and the carrier turns by up to 0.84 rad in a symbol at 20 ppm, which costs
-  // up to 10 % more. ADC rounding adds 1/6 LSB^2 of noise per complex sample.
-  function real tap_snr(sfu_aoa_expect item);
-    real rho;
-    real noise;
-    rho = 10.0 ** (item.snr_db / 10.0);
-    noise = item.signal_power / rho + 1.0 / 6.0;
+  // Per-symbol SNR of the leading-edge tap against a noise power per sample. The first
+  // path's sampled pulse keeps at least 9 % of its peak energy there, averaged over the
+  // sub-sample phases that the drift sweeps, and the carrier turns by up to 0.84 rad in a
+  // symbol at 20 ppm, which costs up to 10 % more.
+  function real tap_snr(sfu_aoa_expect item, real noise);
     return fft_n * (item.signal_power / noise) * 0.09 / 0.951 * 0.9;
   endfunction
 
-  // Variance of the phase of P in rad^2 over S periods, with the noise-by-noise term.
+  // Standard deviation of the phase of P in rad. Channel noise averages over the S periods,
+  // with the noise-by-noise term. ADC rounding (1/6 LSB^2 per complex sample) repeats with
+  // the code while the channel stands still, so its share is taken as not averaging.
   function real phase_sigma(sfu_aoa_expect item, int periods);
     real gamma;
-    gamma = tap_snr(item);
-    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)));
+    real gamma_rounding;
+    gamma = tap_snr(item, item.signal_power / (10.0 ** (item.snr_db / 10.0)));
+    gamma_rounding = tap_snr(item, 1.0 / 6.0);
+    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)) + 1.0 / gamma_rounding);
   endfunction
 
   // The carrier estimate works on the strongest chip phase, which keeps 42 % of the pulse's

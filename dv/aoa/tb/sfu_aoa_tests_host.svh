@@ -16,6 +16,63 @@ class sfu_aoa_test_fifo extends sfu_aoa_test_base;
     overflow();
     flush();
     pop_at_push();
+    flush_at_push();
+  endtask
+
+  // A flush acts in the cycle after its write and, in the cycle of a push, keeps the
+  // pushed result. Each try leaves one older entry in the FIFO, flushes around the next
+  // push, and judges the level by the push cycle that irq shows.
+  task flush_at_push();
+    sfu_aoa_expect item;
+    longint end_cycle;
+    longint target;
+    longint access_cycle;
+    longint flush_cycle;
+    longint push_cycle;
+    int push_delay;
+    int delta;
+    int offsets[8];
+    int level;
+    bit [31:0] status;
+    bit [31:0] unused;
+    bit err;
+    bit hit;
+    offsets = '{0, 1, -1, 0, 2, -2, 1, 0};
+    frame_unread("before the flush tries", item);
+    push_delay = int'(item.push_cycle - 1 -
+                      longint'($floor((item.marker_end_phys - 64.0) / 128.0)));
+    hit = 0;
+    for (int t = 0; t < 8 && !hit; t++) begin
+      env.reader.level(level, status);
+      if (level == 0) frame_unread($sformatf("entry before flush try %0d", t), item);
+      frame_start(item, $sformatf("push at a flush, try %0d", t));
+      end_cycle = longint'($floor((item.marker_end_phys - 64.0) / 128.0));
+      target = end_cycle + push_delay + offsets[t] - 1;
+      access_at(target, 1, AOA_SOFT_RESET, 1 << AOA_SRST_FIFO, unused, err, access_cycle);
+      flush_cycle = access_cycle + 1;
+      while (item.push_cycle < 0 && env.vclk.cycle < access_cycle + 700) env.wait_cycles(8);
+      if (item.push_cycle < 0) begin
+        error($sformatf("flush try %0d: no push seen", t));
+        continue;
+      end
+      push_cycle = item.push_cycle - 1;
+      push_delay = int'(push_cycle - end_cycle);
+      delta = int'(flush_cycle - push_cycle);
+      env.reader.level(level, status);
+      $display("flush try %0d: flush in cycle %0d, push in %0d (%0d), level %0d after", t,
+               flush_cycle, push_cycle, delta, level);
+
+      // the flushed entries go, and the pushed one stays unless the flush came after it
+      env.scoreboard.flushed_except(delta <= 0 ? item : null);
+      if (level != ((delta <= 0) ? 1 : 0))
+        error($sformatf("flush try %0d: flush %0d cycles after the push left level %0d", t,
+                        delta, level));
+      if (delta == 0 && level == 1) begin
+        hit = 1;
+        env.coverage.sample_push(3);
+      end
+    end
+    if (!hit) error("no flush acted in the cycle of a push");
   endtask
 
   // one clean frame, left in the FIFO
@@ -275,6 +332,94 @@ class sfu_aoa_test_resets extends sfu_aoa_test_base;
     rx_reset();
     pin_reset();
     good_frame("frame after the resets");
+    for (int kind = 1; kind <= 3; kind++)
+      for (int state = AOA_RX_IDLE; state <= AOA_RX_RESULT; state++) reset_in_state(kind, state);
+    pin_in_state(AOA_RX_ESTIMATE);
+    pin_in_state(AOA_RX_RESULT);
+    good_frame("frame after the resets in every state");
+  endtask
+
+  // Brings the receiver to a state: idle with RX_ENABLE clear, searching, or a frame in
+  // its estimate, summing or result computation. Returns the frame's expectation, if any.
+  task reach_state(int state, int status_mask, string what, output sfu_aoa_expect item);
+    sfu_aoa_frame_item frame;
+    item = null;
+    if (state == AOA_RX_IDLE) begin
+      env.set_rx_enable(0);
+      return;
+    end
+    if (!env.rx_enabled) env.set_rx_enable(1);
+    if (state == AOA_RX_SEARCH) return;
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    env.setup_channel(frame);
+    env.set_offset(chain_offset(frame));
+    item = env.schedule(frame, what, status_mask);
+    item.truth = 0;
+    if (state == AOA_RX_RESULT) begin
+      env.wait_frame_end(item);
+      wait_state(AOA_RX_RESULT, 600, what);
+    end else begin
+      wait_state(state, frame.preamble * env.fft_n, what);
+    end
+  endtask
+
+  // 1 receive-path reset, 2 FIFO flush, 3 rx_suspend for 100 cycles
+  task reset_in_state(int kind, int state);
+    sfu_aoa_expect item;
+    int status_mask;
+    int now;
+    bit flight;
+    string what;
+    what = $sformatf("%s in state %0d", (kind == 1) ? "receive-path reset" : (kind == 2) ?
+                     "FIFO flush" : "suspension", state);
+
+    // A flush leaves the frame alone; the other two abort it past detection, and a
+    // suspension in the result computation may also let it finish.
+    status_mask = (kind == 2) ? 1 << AOA_OK : (kind == 3 && state == AOA_RX_RESULT) ?
+        (1 << AOA_OK) | (1 << AOA_ABORTED) : 1 << AOA_ABORTED;
+    reach_state(state, status_mask, what, item);
+    rx_state(now, flight);
+    env.coverage.sample_reset(kind, now);
+    case (kind)
+      1: env.write_reg(AOA_SOFT_RESET, 1 << AOA_SRST_RX);
+      2: begin
+        env.write_reg(AOA_SOFT_RESET, 1 << AOA_SRST_FIFO);
+        env.scoreboard.flushed();
+      end
+      default: begin
+        env.vctl.cb.rx_suspend <= 1'b1;
+        env.wait_cycles(100);
+        env.vctl.cb.rx_suspend <= 1'b0;
+      end
+    endcase
+
+    // the rest of a cut preamble would be found again
+    if (item != null && kind != 2) env.set_rx_enable(0);
+    if (item != null) begin
+      env.wait_frame_end(item, 700);
+      drain();
+    end
+  endtask
+
+  task drain();
+    int count;
+    env.reader.drain(count);
+  endtask
+
+  // rst_n with a frame in its estimate or result computation
+  task pin_in_state(int state);
+    sfu_aoa_expect item;
+    int now;
+    bit flight;
+    reach_state(state, 0, $sformatf("rst_n in state %0d", state), item);
+    rx_state(now, flight);
+    env.coverage.sample_reset(0, now);
+    env.scoreboard.forget(item);
+    env.apply_reset(3);
+    env.learn_offset();
+    env.wait_frame_end(item, 700);
+    env.setup_anchor();
   endtask
 
   task good_frame(string what);

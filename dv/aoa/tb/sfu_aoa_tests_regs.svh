@@ -41,6 +41,7 @@ class sfu_aoa_test_regs extends sfu_aoa_test_base;
     check_reg(AOA_TAG, 0, '1, "TAG reset");
     check_reg(AOA_CAL_CFG, 0, '1, "CAL_CFG reset");
     check_reg(AOA_CAL_STATUS, 0, '1, "CAL_STATUS reset");
+    env.coverage.sample_cal(AOA_CAL_IDLE, -1);
     check_reg(AOA_TIME_LOAD_LO, 0, '1, "TIME_LOAD_LO reset");
     check_reg(AOA_TIME_LOAD_HI, 0, '1, "TIME_LOAD_HI reset");
     check_reg(AOA_FIFO_STATUS, 32'h100, '1, "FIFO_STATUS reset");

@@ -8,9 +8,70 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
   virtual task body();
     env.setup_anchor();
     outside_span();
+    span_edges();
     first_tap();
     no_path();
-    if (env.fft_n == 256) saturation();
+    if (env.fft_n == 256) begin
+      saturation();
+      marker_timeout();
+    end
+  endtask
+
+  // Without noise a frame's ψ repeats within a unit or two, so a span edge set to the ψ of
+  // one frame catches the next frames at, just inside or just beyond it. The model tells
+  // which, exactly.
+  task span_edges();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    int psi;
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 150;
+    frame.set_ppm(0.0);
+    frame.set_angle(35.0);
+    frame.distance_cm = 300;
+    frame.lead_cycles = 1000;
+    env.set_offset(chain_offset(frame));
+    env.set_span(-32768, 32767);
+    receive(frame, "span edge, first frame", 1 << AOA_OK, item);
+    if (item.entry == null) return;
+    psi = item.entry.cal_phase();
+    for (int i = 0; i < 3; i++) begin
+      env.set_span(-32768, psi);
+      receive(frame, $sformatf("span hi at the last psi %0d", psi), (1 << AOA_OK) | (1 << AOA_OUTSIDE_SPAN),
+              item);
+      if (item.entry != null) psi = item.entry.cal_phase();
+    end
+    frame.set_angle(-35.0);
+    env.set_span(-32768, 32767);
+    receive(frame, "span edge, mirrored frame", 1 << AOA_OK, item);
+    if (item.entry == null) return;
+    psi = item.entry.cal_phase();
+    for (int i = 0; i < 3; i++) begin
+      env.set_span(psi, 32767);
+      receive(frame, $sformatf("span lo at the last psi %0d", psi), (1 << AOA_OK) | (1 << AOA_OUTSIDE_SPAN),
+              item);
+      if (item.entry != null) psi = item.entry.cal_phase();
+    end
+    env.set_span(-32768, 32767);
+  endtask
+
+  // A preamble longer than the marker time-out leaves too little after it for a new
+  // detection to see the marker, which may then end as LOST_LOCK.
+  task marker_timeout();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    frame = new_frame(1024 + env.det_symbols + 2, 1024 + env.det_symbols + 2);
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 20;
+    env.setup_channel(frame);
+    if (!env.rx_enabled) env.set_rx_enable(1);
+    item = env.schedule(frame, "preamble past the marker time-out", 1 << AOA_MARKER_TIMEOUT);
+    item.truth = 0;
+    env.scoreboard.loose_mask = 1 << AOA_LOST_LOCK;
+    env.wait_frame_end(item, 4 * env.fft_n);
+    collect_all(1000);
+    env.scoreboard.loose_mask = 0;
   endtask
 
   // ψ beyond each edge of a narrowed span, and a span edge at +-pi
