@@ -394,6 +394,11 @@ class sfu_aoa_scoreboard;
 
     // saturated sums bend the phase, which the model checks exactly
     if (!item.check_angle || entry.status() == AOA_SATURATED) return;
+    if (!dithered(item)) begin
+      $display("%s: channel noise under the ADC's step, angle compared with the model only",
+               item.what);
+      return;
+    end
     if (item.single_path && entry.has_angle()) check_angle(item, entry);
     else if (entry.has_angle()) report_angle(item, entry);
   endfunction
@@ -421,34 +426,42 @@ class sfu_aoa_scoreboard;
              item.angle_error_units * 180.0 / 32768.0, entry.tap(), item.tap_error);
   endfunction
 
-  // Per-symbol SNR of the leading-edge tap against a noise power per sample. The first
-  // path's sampled pulse keeps at least 9 % of its peak energy there, averaged over the
-  // sub-sample phases that the drift sweeps, and the carrier turns by up to 0.84 rad in a
-  // symbol at 20 ppm, which costs up to 10 % more.
-  function real tap_snr(sfu_aoa_expect item, real noise);
+  // Per-symbol SNR of the leading-edge tap. The first path's sampled pulse keeps at least
+  // 9 % of its peak energy there, averaged over the sub-sample phases that the drift
+  // sweeps, and the carrier turns by up to 0.84 rad in a symbol at 20 ppm, which costs up
+  // to 10 % more. ADC rounding adds 1/6 LSB^2 of noise per complex sample.
+  function real tap_snr(sfu_aoa_expect item);
+    real noise;
+    noise = channel_noise(item) + 1.0 / 6.0;
     return fft_n * (item.signal_power / noise) * 0.09 / 0.951 * 0.9;
   endfunction
 
-  // Standard deviation of the phase of P in rad. Channel noise averages over the S periods,
-  // with the noise-by-noise term. ADC rounding (1/6 LSB^2 per complex sample) repeats with
-  // the code while the channel stands still, so its share is taken as not averaging.
+  function real channel_noise(sfu_aoa_expect item);
+    return item.signal_power / (10.0 ** (item.snr_db / 10.0));
+  endfunction
+
+  // Rounding behaves as noise, averaging over the periods, only while the channel noise
+  // dithers the ADC: 0.5 LSB rms per component or more. Below that its error repeats with
+  // the code and can reach 0.02 rad, so such frames are compared with the model alone.
+  function bit dithered(sfu_aoa_expect item);
+    return channel_noise(item) / 2.0 >= 0.25;
+  endfunction
+
+  // Standard deviation of the phase of P in rad over S periods, with the noise-by-noise
+  // term.
   function real phase_sigma(sfu_aoa_expect item, int periods);
     real gamma;
-    real gamma_rounding;
-    gamma = tap_snr(item, item.signal_power / (10.0 ** (item.snr_db / 10.0)));
-    gamma_rounding = tap_snr(item, 1.0 / 6.0);
-    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)) + 1.0 / gamma_rounding);
+    gamma = tap_snr(item);
+    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)));
   endfunction
 
   // The carrier estimate works on the strongest chip phase, which keeps 42 % of the pulse's
   // peak energy, over K symbol pairs; adjacent pairs share noise, hence the factor 2.
   function real drift_tolerance(sfu_aoa_expect item);
-    real rho;
     real noise;
     real gamma;
     real sigma_rad;
-    rho = 10.0 ** (item.snr_db / 10.0);
-    noise = item.signal_power / rho + 1.0 / 6.0;
+    noise = channel_noise(item) + 1.0 / 6.0;
     gamma = fft_n * (item.signal_power / noise) * 0.42 / 0.951;
     sigma_rad = $sqrt(2.0 / (item.estimate_symbols * gamma));
     return 6.0 * sigma_rad / (2.0 * 3.14159265358979) / 6.5 * 16777216.0 + 64.0;

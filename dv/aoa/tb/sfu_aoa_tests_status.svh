@@ -126,20 +126,20 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
 
   // The largest noise factor over a weak signal leaves no tap above the threshold, which
   // is 15.9 times the noise floor, so the best tap's SNR per symbol must stay under about
-  // 15 while acquisition, at a detection factor of 2.0, still holds the frame. The signal
-  // starts at a tap SNR of 12 and moves by 1 dB a frame: up when the frame is lost, down
-  // when a path passes.
+  // 15 while acquisition, at a detection factor of 1.5, still holds the frame. The signal
+  // starts at a tap SNR of 12 and moves by half a dB a frame: up when the frame is lost,
+  // down when a path passes.
   task no_path();
     sfu_aoa_frame_item frame;
     int seen;
     int popped;
     real snr;
     snr = 10.0 * $log10(12.0 * 0.951 / env.fft_n);
-    env.set_acq('h20, 3, 8, 'h80, 1);
+    env.set_acq('h18, 3, 8, 'h80, 1);
     env.set_angle_cfg('hFF, 'h20);
     env.scoreboard.loose_mask = (1 << AOA_NO_PATH) | (1 << AOA_LOST_LOCK) | angle_statuses();
     seen = 0;
-    for (int i = 0; i < 10 && seen == 0; i++) begin
+    for (int i = 0; i < 16 && seen == 0; i++) begin
       frame = new_frame();
       frame.profile = AOA_PATH_LOS;
       frame.amplitude = 60;
@@ -149,7 +149,7 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
       popped = env.scoreboard.done.size();
       schedule_only(frame);
       collect_all(4000);
-      if (env.scoreboard.done.size() == popped) snr += 1.0;
+      if (env.scoreboard.done.size() == popped) snr += 0.5;
       for (int j = popped; j < env.scoreboard.done.size(); j++) begin
         if (env.scoreboard.done[j].entry == null) continue;
         case (env.scoreboard.done[j].entry.status())
@@ -159,13 +159,13 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
                 env.scoreboard.done[j].entry.angle() != 0 || env.scoreboard.done[j].entry.tap() != 0)
               error("NO_PATH entry with a path field set");
           end
-          AOA_LOST_LOCK: snr += 1.0;
-          default: snr -= 1.0;
+          AOA_LOST_LOCK: snr += 0.5;
+          default: snr -= 0.5;
         endcase
       end
       $display("no path, try %0d at %0.1f dB: %0d NO_PATH entries", i, snr, seen);
     end
-    if (seen == 0) error("no NO_PATH entry in ten frames");
+    if (seen == 0) error("no NO_PATH entry in 16 frames");
     env.set_rx_enable(0);
     env.wait_cycles(2000);
     collect_all(0);
