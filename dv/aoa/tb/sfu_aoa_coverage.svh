@@ -162,6 +162,8 @@ class sfu_aoa_coverage;
     cg_drift.sample();
     note("drift", (drift_sign < 0) ? "negative" : (drift_sign > 0) ? "positive" : "zero");
     note("slips", (slips == 0) ? "none" : (slips == 1) ? "one" : "several");
+    note("drift_slips", $sformatf("%0d_%0d", drift_sign, (slips > 2) ? 2 : slips));
+    note("build", $sformatf("n%0d_w%0d", fft_n, window));
 
     if (!entry.has_angle()) return;
     psi = entry.cal_phase();

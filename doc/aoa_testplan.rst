@@ -1,0 +1,168 @@
+Angle-of-arrival block: test plan
+=================================
+
+The top-level testbench of ``sfu_aoa`` (``dv/aoa/tb``, top ``tb_aoa``) drives
+the block through its ports only. Each cycle an ADC driver asks the C
+reference model (``dv/aoa/models``) for both antennas' samples, which the model
+takes from the two-antenna channel model and records with the cycle's system
+time. The host side reuses the baseband's APB driver and interfaces. A push
+monitor watches ``irq`` with the result-pushed and result-dropped interrupts
+enabled, reads ``IRQ_STATUS`` at every rising edge, matches the push to its
+frame and clears the bits, so every push gives an edge of its own. A reader
+pops the ten-word entries through ``FIFO_DATA0`` to ``FIFO_DATA9``, and the
+scoreboard checks each one.
+
+Checks
+------
+
+The reference model recomputes a frame from the four fields that acquisition
+chooses: the base time, S, d and s_e. With DC removal bypassed every word of
+the entry must equal the model's, tag aside. With DC removal on, each field
+must lie within the model's bounds and the status within its status mask. The
+tag is counted by the testbench from the last ``TAG`` write, one per push,
+dropped pushes included. Entries of status 5 to 8 must carry nothing but their
+status and tag.
+
+The fields acquisition chooses, and the angle, are checked against the
+channel's truth for frames that the test marks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bound
+   * - S
+     - P − M − 3 to P − M + 1 for a preamble of P symbols, lowered by
+       1,200/N + 1 symbols for a frame that follows another without a gap
+   * - s_e
+     - K − 2 to K + 3
+   * - d
+     - the ideal drift for the clock offset, ± 6σ of the carrier estimate
+       plus 64, with σ from K symbol pairs at the strongest chip phase
+       (42 % of the pulse's peak energy) and a factor 2 for adjacent pairs
+   * - Path time
+     - within 2 samples of the marker's arrival on the line of sight, plus the
+       second path's delay when there are two paths
+   * - First-path tap
+     - single path: −1 to +1 of the model's path position at the marker period,
+       and down to −1.5 when the drift sweeps the path across half a sample
+   * - Window placement
+     - single path, in ``aoa_los`` and ``aoa_ppm``: the path within
+       1.25 + (s_e + 2)·|d|/2^24 samples of tap 3W/4
+   * - Latency
+     - ``irq`` high at most 600 cycles after the cycle that holds the last
+       sample of the marker symbol
+
+The angle bound follows from the SNR and S. The leading-edge tap keeps at
+least 9 % of the pulse's peak energy, so its SNR per symbol is at least
+
+   γ = N · (P_s / (P_n + 1/6)) · 0.09 / 0.951 · 0.9
+
+with P_s the frame's mean sample power, P_n the channel noise per sample, 1/6
+LSB² of ADC rounding, 0.951 the sampled Gaussian pulse's energy and 0.9 for the
+carrier turning within a symbol at 20 ppm. The phase of P then has
+
+   σ² = (1 / (S·γ)) · (1 + 1 / (2γ))
+
+and ψ must lie within 5σ + 3 units of the true phase π·sin θ minus the
+offset that was written. The angle must lie within 2 units of the table's
+values at the two ends of that phase interval. The bound holds only while the
+channel noise dithers the ADC (0.5 LSB rms per component or more), because
+undithered rounding repeats with the code and can reach 0.02 rad. Frames with
+less noise, saturated frames and two-path frames are compared with the model
+alone, and the two-path runs report their tap and angle errors. For example,
+at N = 256, 20 dB and S = 48 a path at 60 degrees is held to about 0.6 degrees.
+
+Running
+-------
+
+A test is chosen with ``+TEST=<name>``, and ``tb_aoa`` takes the parameters
+``FFT_N``, ``WINDOW`` and ``FIFO_DEPTH``. The runs are the group ``aoa`` of
+``dv/tests.txt``::
+
+   python3 dv/scripts/regress.py --group aoa --jobs 2
+
+``+DC_SHIFT=k`` turns DC removal on, and ``+ADC_DC=x`` gives both ADCs an
+offset of x LSB. ``aoa_system`` has a top of its own, ``tb_aoa_system``, and
+the file list ``dv/aoa/system.f``, which holds ``rtl/sfu.f`` and the files of
+``rtl/aoa.f`` that it lacks.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``aoa_los``
+     - A single path at angles spread evenly over ±60 degrees, on every build
+       that elaboration accepts, with random clock offsets and chain phases
+       removed by ``OFFSET``.
+   * - ``aoa_two_path``
+     - A first path 6 dB below a reflection 2 ns later and 40 degrees away.
+   * - ``aoa_ppm``
+     - 0 and ±20 ppm over 64 and 1,024 symbols from one geometry and start
+       time: the first-path tap within one of the 0-ppm tap, and no wider E
+       profile (taps at or above half the peak, from the model's sums).
+   * - ``aoa_marker``
+     - Marker detection at the largest marker fraction, 0xC0, at ±20 and
+       0 ppm.
+   * - ``aoa_latency``
+     - Frames at 0 and ±20 ppm, each with its latency.
+   * - ``aoa_time_wrap``
+     - ``TIME_LOAD`` so that the system time wraps inside the preamble, and in
+       a second frame shortly before the marker.
+   * - ``aoa_calibration``
+     - A sequence of four frames, ``OFFSET`` against the model and against the
+       chain phase, the interrupt and ``CAL_STATUS``; frames of status
+       ``SHORT_PREAMBLE`` and ``ABORTED`` left uncounted, and a host write of
+       ``OFFSET`` overwritten by the sequence; abort, restart, start with
+       abort; a start from an offset that puts the boresight phase outside
+       the span.
+   * - ``aoa_status``
+     - ψ beyond each edge of a narrowed span, near ±π, and at a span edge set
+       from the last frame's ψ; ``ANGLE_CFG = 0`` (``FIRST_TAP``); the largest
+       noise factor over a weak signal (``NO_PATH``); a loud 600-symbol frame
+       at N = 256 (``SATURATED``); a preamble past the marker time-out.
+   * - ``aoa_fifo``
+     - Two more frames than the FIFO holds: level, full, drop count and its
+       interrupt; a flush; a ``FIFO_DATA9`` read timed at a push into the full
+       FIFO, and a flush timed at a push, each judged by the push cycle that
+       ``irq`` shows and tried until the coincidence is hit.
+   * - ``aoa_code_guard``
+     - ``CODE`` writes with the receiver enabled and in a frame refused and
+       without effect; after ``RX_ENABLE`` is cleared in the summing, refused
+       until the ``ABORTED`` result is pushed.
+   * - ``aoa_resets``
+     - ``rx_suspend``, the receive-path reset and ``rst_n`` in the summing,
+       each with the access right after it; every soft reset and the
+       suspension in the idle, search, estimate, summing and result states.
+   * - ``aoa_regs``
+     - Reset values, masks, read-only and unmapped addresses, strobes, a
+       command with no strobes, snapshots and the ``irq`` level.
+   * - ``aoa_back_to_back``
+     - Frames that follow one another without a gap.
+   * - ``aoa_random``
+     - Constrained-random frames, bursts, register accesses, soft resets,
+       calibrations and ``rst_n`` on fixed seeds, with DC removal on in one
+       run.
+   * - ``aoa_system``
+     - ``sfu_top`` and ``sfu_aoa`` on antenna A's samples, one time loaded
+       into both, both tags loaded alike: every angle paired with the RX
+       result of its tag, its path time within 3 samples of T_rx plus the RX
+       antenna delay.
+
+Cover points
+------------
+
+The covergroups in ``dv/aoa/tb/sfu_aoa_coverage.svh`` sample N and W, each
+status, the drift's sign against its slips, the table segment of the clamped
+ψ and where ψ lies against the span, the calibration states and commands, the
+FIFO level against drops, pushes into a full FIFO with and without a pop and
+at a flush, the source of a refused code write, and each reset against the
+receive state read just before it. Every run prints the bins it hit, so a
+regression can be pooled from its logs. A ψ exactly at the span's low edge is
+left to chance, because ψ moves by a unit or two from frame to frame even
+without noise.
