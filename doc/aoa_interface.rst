@@ -169,7 +169,11 @@ Acquisition works on antenna A alone with the baseband's rules
 sliding correlator is compared with the noise floor, and the frame is
 detected after M symbols in a row above the threshold at the same chip
 phase, within one chip. Detection fixes the aligned position A, the sample
-at which a symbol starts for the strongest chip phase. The chip phase is then
+at which a symbol starts for the strongest chip phase. A lies on the chip
+grid of the receiver's own symbol count, as in the baseband, so a single
+path arrives 0 to 3 samples after A (plus the drift before the slips
+start), and its tap at the marker period lies between 3W/4 − 1 and
+3W/4 + 4. The chip phase is then
 tracked within one chip per symbol, and a tracked magnitude at or below the
 threshold in two symbols in a row ends the frame with ``LOST_LOCK``.
 
