@@ -31,8 +31,10 @@ class sfu_aoa_scoreboard;
   // time of the last push, kept or dropped, from which the next frame's DC estimate runs
   longint last_push_time;
 
-  // calibration as the model runs it
+  // calibration as the model runs it; with DC removal on, the widest raw-phase bound of
+  // the frames it counted
   bit cal_running;
+  int cal_slack;
 
   // worst figures of the run
   int max_latency;
@@ -67,6 +69,7 @@ class sfu_aoa_scoreboard;
   function sfu_aoa_expect loose_item();
     sfu_aoa_expect item;
     item = new("entry of an undetermined frame", loose_mask);
+    item.offset = offset;
     return item;
   endfunction
 
@@ -90,6 +93,19 @@ class sfu_aoa_scoreboard;
   // entries removed by a FIFO flush
   function void flushed();
     while (awaiting_pop.size() > 0) done.push_back(awaiting_pop.pop_front());
+  endfunction
+
+  // a flush that kept the entry pushed in its own cycle
+  function void flushed_except(sfu_aoa_expect kept);
+    sfu_aoa_expect item;
+    while (awaiting_pop.size() > 0) begin
+      item = awaiting_pop.pop_front();
+      if (item == kept) begin
+        awaiting_pop.push_front(item);
+        return;
+      end
+      done.push_back(item);
+    end
   endfunction
 
   // frames that never reach the FIFO, such as those cut by a flush or a reset
@@ -197,6 +213,7 @@ class sfu_aoa_scoreboard;
 
     // the DC estimate runs again from the push before this frame
     if (item.prior_push_time >= 0) sfu_aoa_ref_set_push_time(item.prior_push_time);
+    sfu_aoa_ref_set_offset(item.offset);
     code = sfu_aoa_ref_frame(entry.base_time(), entry.periods(), entry.drift(), entry.slip_start());
     if (code != AOA_REF_DONE) begin
       error($sformatf("%s: the model could not compute the frame (code %0d): %s", item.what, code,
@@ -239,6 +256,7 @@ class sfu_aoa_scoreboard;
     value[AOA_REF_F_ENERGY] = entry.energy();
     value[AOA_REF_F_FLOOR] = entry.noise_floor();
     bad = "";
+    if (cal_running) cal_bounds();
     for (int f = AOA_REF_F_ANGLE; f <= AOA_REF_F_FLOOR; f++) begin
       low  = sfu_aoa_ref_field_min(f);
       high = sfu_aoa_ref_field_max(f);
@@ -255,6 +273,30 @@ class sfu_aoa_scoreboard;
     if (bad != "")
       error($sformatf("%s: with DC removal on,%s\n  got  %s\n  nominal %s", item.what, bad,
                       entry.sprint(), want.sprint()));
+  endfunction
+
+  // The sequence's phase lies within the hull of its frames' raw-phase bounds, unwrapped
+  // around the first frame's nominal phase; cal_slack is the hull's width.
+  int cal_reference;
+  int cal_low;
+  int cal_high;
+
+  function void cal_bounds();
+    int nominal;
+    int low;
+    int high;
+    nominal = int'(sfu_aoa_ref_field(AOA_REF_F_RAW_PHASE));
+    if (cal_slack < 0) begin
+      cal_reference = nominal;
+      cal_low = 0;
+      cal_high = 0;
+    end
+    low = int'($signed(16'(sfu_aoa_ref_field_min(AOA_REF_F_RAW_PHASE) - cal_reference)));
+    high = low + int'((sfu_aoa_ref_field_max(AOA_REF_F_RAW_PHASE) -
+                       sfu_aoa_ref_field_min(AOA_REF_F_RAW_PHASE)) & 16'hFFFF);
+    if (low < cal_low) cal_low = low;
+    if (high > cal_high) cal_high = high;
+    cal_slack = cal_high - cal_low;
   endfunction
 
   // value on the 16-bit circle, within the arc from low to high that holds nominal
@@ -286,6 +328,9 @@ class sfu_aoa_scoreboard;
     int high;
     real path_error;
     real path_bound;
+    real smear;
+    real placement;
+    real placement_bound;
     real expected_tap;
     real ideal_drift;
     real drift_bound;
@@ -309,16 +354,35 @@ class sfu_aoa_scoreboard;
       path_error = real'(sdiff40(entry.path_time(), longint'(item.arrival_sys))) -
           (item.arrival_sys - real'(longint'(item.arrival_sys)));
       path_error = path_error / 64.0;
-      path_bound = item.single_path ? 2.0 : 4.0;
+      // with two paths the leading edge may be the later one
+      path_bound = 2.0 + item.second_delay_samples;
       if (path_error > path_bound || path_error < -path_bound)
         error($sformatf("%s: path time %0.2f samples from the marker's arrival, %0.0f allowed",
                         item.what, path_error, path_bound));
       expected_tap = sfu_aoa_ref_expected_tap(item.arrival_sys, entry.base_time(),
                                               entry.periods(), entry.drift(), entry.slip_start());
       item.tap_error = entry.tap() - expected_tap;
-      if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0))
+      $display("%s: tap %0d, the path at %0.2f (%0.1f ppm), path time %0.2f samples off", item.what,
+               entry.tap(), expected_tap, item.ppm, path_error);
+
+      // The leading edge lies within a sample of a still path. A drifting path sweeps up to
+      // half a sample either side of its tap between slips, which smears E by as much.
+      smear = $abs(real'(entry.drift())) * entry.periods() / 16777216.0;
+      if (smear > 0.5) smear = 0.5;
+      if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0 - smear)) begin
         error($sformatf("%s: first-path tap %0d, the path lies at %0.2f", item.what, entry.tap(),
                         expected_tap));
+        print_profile(entry.tap());
+      end
+
+      // b_0 = A - 3W/4 + jN puts the strongest path 3W/4 into the window, give or take
+      // rounding A to a sample, the slips' half sample, and the drift before the slips start
+      // (s_e periods, and up to two symbols from detection to period 0).
+      placement = expected_tap - 0.75 * window;
+      placement_bound = 1.25 + (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
+      if (item.check_placement && item.single_path && $abs(placement) > placement_bound)
+        error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f allowed",
+                        item.what, placement, 3 * window / 4, placement_bound));
     end
 
     // drift against the clock offset
@@ -328,9 +392,23 @@ class sfu_aoa_scoreboard;
       error($sformatf("%s: drift %0d, ideal %0.0f, bound %0.0f", item.what, entry.drift(),
                       ideal_drift, drift_bound));
 
-    if (!item.check_angle) return;
+    // saturated sums bend the phase, which the model checks exactly
+    if (!item.check_angle || entry.status() == AOA_SATURATED) return;
     if (item.single_path && entry.has_angle()) check_angle(item, entry);
     else if (entry.has_angle()) report_angle(item, entry);
+  endfunction
+
+  // E = E_A + E_B around a tap, from the model's sums of the frame computed last
+  function void print_profile(int tap);
+    string text;
+    longint energy;
+    text = "";
+    for (int k = tap - 3; k <= tap + 4; k++) begin
+      if (k < 0 || k >= window) continue;
+      energy = sfu_aoa_ref_sum(AOA_REF_SUM_E_A, k) + sfu_aoa_ref_sum(AOA_REF_SUM_E_B, k);
+      text = {text, $sformatf(" E(%0d)=%0d", k, energy)};
+    end
+    $display("  profile:%s, threshold %0d", text, sfu_aoa_ref_field(AOA_REF_F_THRESHOLD));
   endfunction
 
   // two paths: the errors are reported, not bounded
@@ -343,23 +421,23 @@ class sfu_aoa_scoreboard;
              item.angle_error_units * 180.0 / 32768.0, entry.tap(), item.tap_error);
   endfunction
 
-  // Per-symbol SNR of the leading-edge tap. The first path's sampled pulse keeps at least
-  // 9 % of its peak energy there, averaged over the sub-sample phases that the drift
-  // sweeps, and the carrier turns by up to 0.84 rad in a symbol at 20 ppm, which costs
-  // up to 10 % more. ADC rounding adds 1/6 LSB^2 of noise per complex sample.
-  function real tap_snr(sfu_aoa_expect item);
-    real rho;
-    real noise;
-    rho = 10.0 ** (item.snr_db / 10.0);
-    noise = item.signal_power / rho + 1.0 / 6.0;
+  // Per-symbol SNR of the leading-edge tap against a noise power per sample. The first
+  // path's sampled pulse keeps at least 9 % of its peak energy there, averaged over the
+  // sub-sample phases that the drift sweeps, and the carrier turns by up to 0.84 rad in a
+  // symbol at 20 ppm, which costs up to 10 % more.
+  function real tap_snr(sfu_aoa_expect item, real noise);
     return fft_n * (item.signal_power / noise) * 0.09 / 0.951 * 0.9;
   endfunction
 
-  // Variance of the phase of P in rad^2 over S periods, with the noise-by-noise term.
+  // Standard deviation of the phase of P in rad. Channel noise averages over the S periods,
+  // with the noise-by-noise term. ADC rounding (1/6 LSB^2 per complex sample) repeats with
+  // the code while the channel stands still, so its share is taken as not averaging.
   function real phase_sigma(sfu_aoa_expect item, int periods);
     real gamma;
-    gamma = tap_snr(item);
-    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)));
+    real gamma_rounding;
+    gamma = tap_snr(item, item.signal_power / (10.0 ** (item.snr_db / 10.0)));
+    gamma_rounding = tap_snr(item, 1.0 / 6.0);
+    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)) + 1.0 / gamma_rounding);
   endfunction
 
   // The carrier estimate works on the strongest chip phase, which keeps 42 % of the pulse's

@@ -8,9 +8,70 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
   virtual task body();
     env.setup_anchor();
     outside_span();
+    span_edges();
     first_tap();
     no_path();
-    if (env.fft_n == 256) saturation();
+    if (env.fft_n == 256) begin
+      saturation();
+      marker_timeout();
+    end
+  endtask
+
+  // Without noise a frame's ψ repeats within a unit or two, so a span edge set to the ψ of
+  // one frame catches the next frames at, just inside or just beyond it. The model tells
+  // which, exactly.
+  task span_edges();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    int psi;
+    frame = new_frame();
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 150;
+    frame.set_ppm(0.0);
+    frame.set_angle(35.0);
+    frame.distance_cm = 300;
+    frame.lead_cycles = 1000;
+    env.set_offset(chain_offset(frame));
+    env.set_span(-32768, 32767);
+    receive(frame, "span edge, first frame", 1 << AOA_OK, item);
+    if (item.entry == null) return;
+    psi = item.entry.cal_phase();
+    for (int i = 0; i < 3; i++) begin
+      env.set_span(-32768, psi);
+      receive(frame, $sformatf("span hi at the last psi %0d", psi), (1 << AOA_OK) | (1 << AOA_OUTSIDE_SPAN),
+              item);
+      if (item.entry != null) psi = item.entry.cal_phase();
+    end
+    frame.set_angle(-35.0);
+    env.set_span(-32768, 32767);
+    receive(frame, "span edge, mirrored frame", 1 << AOA_OK, item);
+    if (item.entry == null) return;
+    psi = item.entry.cal_phase();
+    for (int i = 0; i < 3; i++) begin
+      env.set_span(psi, 32767);
+      receive(frame, $sformatf("span lo at the last psi %0d", psi), (1 << AOA_OK) | (1 << AOA_OUTSIDE_SPAN),
+              item);
+      if (item.entry != null) psi = item.entry.cal_phase();
+    end
+    env.set_span(-32768, 32767);
+  endtask
+
+  // A preamble longer than the marker time-out leaves too little after it for a new
+  // detection to see the marker, which may then end as LOST_LOCK.
+  task marker_timeout();
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    frame = new_frame(1024 + env.det_symbols + 2, 1024 + env.det_symbols + 2);
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 20;
+    env.setup_channel(frame);
+    if (!env.rx_enabled) env.set_rx_enable(1);
+    item = env.schedule(frame, "preamble past the marker time-out", 1 << AOA_MARKER_TIMEOUT);
+    item.truth = 0;
+    env.scoreboard.loose_mask = 1 << AOA_LOST_LOCK;
+    env.wait_frame_end(item, 4 * env.fft_n);
+    collect_all(1000);
+    env.scoreboard.loose_mask = 0;
   endtask
 
   // ψ beyond each edge of a narrowed span, and a span edge at +-pi
@@ -63,39 +124,48 @@ class sfu_aoa_test_status extends sfu_aoa_test_base;
     env.set_angle_cfg('h40, 'h20);
   endtask
 
-  // The largest noise factor over a weak signal leaves no tap above the threshold. The
-  // signal is set to a tap SNR of about 12 per symbol, which detection at a factor of 2.0
-  // still finds and 15.9 times the floor does not pass; a frame that loses lock instead is
-  // drawn again.
+  // The largest noise factor over a weak signal leaves no tap above the threshold, which
+  // is 15.9 times the noise floor, so the best tap's SNR per symbol must stay under about
+  // 15 while acquisition, at a detection factor of 2.0, still holds the frame. The signal
+  // starts at a tap SNR of 12 and moves by 1 dB a frame: up when the frame is lost, down
+  // when a path passes.
   task no_path();
     sfu_aoa_frame_item frame;
-    bit seen;
+    int seen;
+    int popped;
     real snr;
     snr = 10.0 * $log10(12.0 * 0.951 / env.fft_n);
     env.set_acq('h20, 3, 8, 'h80, 1);
     env.set_angle_cfg('hFF, 'h20);
-    env.scoreboard.loose_mask = (1 << AOA_NO_PATH) | (1 << AOA_LOST_LOCK);
+    env.scoreboard.loose_mask = (1 << AOA_NO_PATH) | (1 << AOA_LOST_LOCK) | angle_statuses();
     seen = 0;
-    for (int i = 0; i < 4 && !seen; i++) begin
+    for (int i = 0; i < 10 && seen == 0; i++) begin
       frame = new_frame();
       frame.profile = AOA_PATH_LOS;
       frame.amplitude = 60;
       env.setup_channel(frame);
       sfu_model_set_link(snr, frame.distance_cm / 100.0, 0.0, frame.ppm, frame.remote_offset);
       if (!env.rx_enabled) env.set_rx_enable(1);
+      popped = env.scoreboard.done.size();
       schedule_only(frame);
       collect_all(4000);
-      foreach (env.scoreboard.done[j])
-      if (env.scoreboard.done[j].entry != null &&
-          env.scoreboard.done[j].entry.status() == AOA_NO_PATH) begin
-        seen = 1;
-        if (env.scoreboard.done[j].entry.energy() != 0 ||
-            env.scoreboard.done[j].entry.angle() != 0 || env.scoreboard.done[j].entry.tap() != 0)
-          error("NO_PATH entry with a path field set");
+      if (env.scoreboard.done.size() == popped) snr += 1.0;
+      for (int j = popped; j < env.scoreboard.done.size(); j++) begin
+        if (env.scoreboard.done[j].entry == null) continue;
+        case (env.scoreboard.done[j].entry.status())
+          AOA_NO_PATH: begin
+            seen++;
+            if (env.scoreboard.done[j].entry.energy() != 0 ||
+                env.scoreboard.done[j].entry.angle() != 0 || env.scoreboard.done[j].entry.tap() != 0)
+              error("NO_PATH entry with a path field set");
+          end
+          AOA_LOST_LOCK: snr += 1.0;
+          default: snr -= 1.0;
+        endcase
       end
-      $display("no path, try %0d: %0sNO_PATH", i, seen ? "" : "no ");
+      $display("no path, try %0d at %0.1f dB: %0d NO_PATH entries", i, snr, seen);
     end
-    if (!seen) error("no NO_PATH entry in four frames");
+    if (seen == 0) error("no NO_PATH entry in ten frames");
     env.set_rx_enable(0);
     env.wait_cycles(2000);
     collect_all(0);
