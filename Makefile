@@ -34,12 +34,13 @@ AOA_PARAMS_n1024_w64 := FFT_N=1024 WINDOW=64
 AOA_REFUSED_PARAMS := FFT_N=256 WINDOW=64
 AOA_REFUSED_REASON := too_many_multipliers
 
-TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test'
+TEST_STEPS := --step regs='python3 dv/scripts/check_regs.py' --step models='$(MAKE) -s -C dv/models/test' \
+  --step aoa-models='$(MAKE) -s -C dv/aoa/models/test'
 CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TEST_STEPS) \
   --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants' \
   --step coverage='$(MAKE) -s coverage'
 
-.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang lint-aoa test test-unit test-top \
+.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang lint-aoa test test-unit test-top test-aoa \
   elab elab-aoa elab-aoa-refused synth pnr equiv equiv-routed gl-exchange gl-reset clean
 
 all: lint elab test
@@ -72,16 +73,20 @@ lint-aoa:
 	$(foreach b,$(AOA_BUILDS),$(call aoa_lint_one,$(b)))
 
 check:
-	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit --group top $(CHECK_STEPS)
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit --group top --group aoa $(CHECK_STEPS)
 
 test:
-	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit --group top $(TEST_STEPS)
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit --group top --group aoa $(TEST_STEPS)
 
 test-unit:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group unit
 
 test-top:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group top
+
+# the angle-of-arrival block's top-level runs
+test-aoa:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group aoa
 
 # the range-accuracy target: 1,000 exchanges over ten seeds in parallel
 accuracy:
