@@ -328,6 +328,7 @@ class sfu_aoa_env;
   // Schedules the frame with its first chip about lead_cycles from now and fills in the
   // truth of its line-of-sight path.
   function sfu_aoa_expect schedule(sfu_aoa_frame_item frame, string what, int status_mask);
+    sfu_aoa_expect item;
     real start_phys;
     longint marker_remote;
     int lead;
@@ -335,11 +336,15 @@ class sfu_aoa_env;
     // With DC removal on, the model's bounds need 16 * 2^k cycles of samples before a frame.
     lead = frame.lead_cycles;
     if (dc_shift > 0 && lead < (16 << dc_shift) + 200) lead = (16 << dc_shift) + 200;
+
     // the first chip leaves when the remote clock reads its time at start_phys, so frames
     // of one geometry start at one sub-sample phase whatever their clock offset
     start_phys = real'(vclk.cycle + lead) * 128.0;
+    if (frame.start_phys > start_phys) start_phys = frame.start_phys;
     marker_remote = wrap40(sfu_model_remote_time(longint'(start_phys)) + frame.preamble * fft_n * 64);
-    return schedule_marker(frame, marker_remote, what, status_mask);
+    item = schedule_marker(frame, marker_remote, what, status_mask);
+    item.start_phys = start_phys;
+    return item;
   endfunction
 
   // the frame whose marker leaves the remote at marker_remote, in remote time

@@ -25,6 +25,9 @@ class sfu_aoa_expect;
   // symbols a back-to-back frame may lose while the previous result is computed
   int lost_symbols;
 
+  // phys time at which the remote clock read the first chip's launch
+  real start_phys;
+
   // settings in force for the frame
   int det_symbols;
   int estimate_symbols;

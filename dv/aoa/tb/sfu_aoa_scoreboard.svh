@@ -375,14 +375,21 @@ class sfu_aoa_scoreboard;
         print_profile(entry.tap());
       end
 
-      // b_0 = A - 3W/4 + jN puts the strongest path 3W/4 into the window, give or take
-      // rounding A to a sample, the slips' half sample, and the drift before the slips start
-      // (s_e periods, and up to two symbols from detection to period 0).
+      // A lies on the chip grid, so a single path arrives 0 to 3 samples after it and sits
+      // 3W/4 to 3W/4 + 3 into the window, give or take the pulse's rounding to a sample
+      // (0.75), the slips' half sample and the drift before the slips start (s_e periods,
+      // and up to two symbols from detection to period 0). Its tap lies between 3W/4 - 1
+      // and 3W/4 + 4.
       placement = expected_tap - 0.75 * window;
-      placement_bound = 1.25 + (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
-      if (item.check_placement && item.single_path && $abs(placement) > placement_bound)
-        error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f allowed",
-                        item.what, placement, 3 * window / 4, placement_bound));
+      placement_bound = (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
+      if (item.check_placement && item.single_path &&
+          (placement < -1.25 - placement_bound || placement > 4.25 + placement_bound))
+        error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f to %0.2f allowed",
+                        item.what, placement, 3 * window / 4, -1.25 - placement_bound,
+                        4.25 + placement_bound));
+      if (item.single_path && (entry.tap() < 3 * window / 4 - 1 || entry.tap() > 3 * window / 4 + 4))
+        error($sformatf("%s: first-path tap %0d outside 3W/4 - 1 to 3W/4 + 4", item.what,
+                        entry.tap()));
     end
 
     // drift against the clock offset

@@ -85,10 +85,12 @@ class sfu_aoa_test_ppm extends sfu_aoa_test_base;
     real offsets[3];
     int taps[3];
     int widths[3];
+    real first_start;
     sfu_aoa_frame_item frame;
     sfu_aoa_expect item;
     lengths = '{64, 1024};
     offsets = '{0.0, 20.0, -20.0};
+    first_start = 0.0;
     if ($test$plusargs("SHORT_ONLY")) lengths[1] = 64;
     env.setup_anchor();
     foreach (lengths[l]) begin
@@ -104,11 +106,20 @@ class sfu_aoa_test_ppm extends sfu_aoa_test_base;
         frame.distance_cm = 300;
         frame.lead_cycles = 1000;
         frame.amplitude = 32;
+
+        // the first chip at the first frame's phase within the receiver's symbols, as
+        // far as that count runs on unbroken
+        if (first_start > 0.0) begin
+          frame.start_phys = first_start;
+          while (frame.start_phys < real'(env.vclk.cycle + 1000) * 128.0)
+            frame.start_phys += real'(env.fft_n) * 64.0;
+        end
         frame.chain_gain_tenths_db = 10;
         frame.derive();
         env.set_offset(chain_offset(frame));
         receive(frame, $sformatf("%0d symbols at %0.0f ppm: %s", lengths[l], offsets[o],
                                  frame.sprint()), 1 << AOA_OK, item, 7);
+        if (first_start == 0.0) first_start = item.start_phys;
         taps[o] = -1;
         widths[o] = -1;
         if (item.entry != null && item.entry.has_angle()) begin

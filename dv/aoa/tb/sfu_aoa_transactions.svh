@@ -35,6 +35,7 @@ class sfu_aoa_frame_item;
   rand int amplitude;
   rand int distance_cm;
   rand int lead_cycles;
+  real start_phys;
   rand sfu_aoa_fault_e fault;
   rand int fault_symbol;
 
@@ -53,6 +54,7 @@ class sfu_aoa_frame_item;
     this.window = window;
     this.min_preamble = min_preamble;
     this.max_preamble = max_preamble;
+    start_phys = 0.0;
   endfunction
 
   // Signed values are drawn with an offset, as in the baseband's items.
