@@ -47,8 +47,10 @@ channel's truth for frames that the test marks:
      - single path: −1 to +1 of the model's path position at the marker period,
        and down to −1.5 when the drift sweeps the path across half a sample
    * - Window placement
-     - single path, in ``aoa_los`` and ``aoa_ppm``: the path within
-       1.25 + (s_e + 2)·|d|/2^24 samples of tap 3W/4
+     - single path: the tap between 3W/4 − 1 and 3W/4 + 4, and in ``aoa_los``
+       and ``aoa_ppm`` the path between 3W/4 − 1.25 − D and 3W/4 + 4.25 + D,
+       with D = (s_e + 2)·|d|/2^24 the drift before the slips start, because A
+       lies on the chip grid
    * - Latency
      - ``irq`` high at most 600 cycles after the cycle that holds the last
        sample of the marker symbol
@@ -103,9 +105,11 @@ Tests
    * - ``aoa_two_path``
      - A first path 6 dB below a reflection 2 ns later and 40 degrees away.
    * - ``aoa_ppm``
-     - 0 and ±20 ppm over 64 and 1,024 symbols from one geometry and start
-       time: the first-path tap within one of the 0-ppm tap, and no wider E
-       profile (taps at or above half the peak, from the model's sums).
+     - 0 and ±20 ppm over 64 and 1,024 symbols from one geometry, each frame
+       starting a whole number of symbols after the first so that it meets
+       the same phase of the receiver's chip grid: the first-path tap within
+       one of the 0-ppm tap, and no wider E profile (taps at or above half the
+       peak, from the model's sums).
    * - ``aoa_marker``
      - Marker detection at the largest marker fraction, 0xC0, at ±20 and
        0 ppm.
