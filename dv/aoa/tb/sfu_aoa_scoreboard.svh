@@ -211,8 +211,8 @@ class sfu_aoa_scoreboard;
     int code;
     sfu_aoa_entry want;
 
-    // the DC estimate runs again from the push before this frame
-    if (item.prior_push_time >= 0) sfu_aoa_ref_set_push_time(item.prior_push_time);
+    // the DC estimate runs again from this frame's push, for the frames after it
+    if (item.push_time >= 0) sfu_aoa_ref_set_push_time(item.push_time);
     sfu_aoa_ref_set_offset(item.offset);
     code = sfu_aoa_ref_frame(entry.base_time(), entry.periods(), entry.drift(), entry.slip_start());
     if (code != AOA_REF_DONE) begin

@@ -70,7 +70,10 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
       $display("[%0t] item %0d: %s", $time, i, slot.kind.name());
       case (slot.kind)
         AOA_SLOT_FRAME: one_frame(i);
-        AOA_SLOT_BACK_TO_BACK: burst(slot.count);
+        // With DC removal on, the model's bounds need 16 * 2^k cycles between frames.
+        AOA_SLOT_BACK_TO_BACK:
+        if (settings.dc_removal) one_frame(i);
+        else burst(slot.count);
         AOA_SLOT_REGISTER: register_access();
         AOA_SLOT_SOFT_RESET: soft_reset(slot.delay_cycles);
         AOA_SLOT_CALIBRATION: calibration(slot.count);
