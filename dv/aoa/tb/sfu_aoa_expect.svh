@@ -36,7 +36,6 @@ class sfu_aoa_expect;
   // filled by the push monitor and the scoreboard
   longint push_cycle;
   longint push_time;
-  longint prior_push_time;
   bit dropped;
   bit [7:0] tag;
   int latency;
@@ -56,7 +55,6 @@ class sfu_aoa_expect;
     lost_symbols = 0;
     push_cycle = -1;
     push_time = -1;
-    prior_push_time = -1;
     dropped = 0;
     latency = -1;
     offset = 0;

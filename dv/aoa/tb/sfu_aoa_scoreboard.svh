@@ -28,8 +28,6 @@ class sfu_aoa_scoreboard;
   // may or may not pass detection; 0 allows none.
   int loose_mask;
 
-  // time of the last push, kept or dropped, from which the next frame's DC estimate runs
-  longint last_push_time;
 
   // calibration as the model runs it; with DC removal on, the widest raw-phase bound of
   // the frames it counted
@@ -63,7 +61,6 @@ class sfu_aoa_scoreboard;
     offset = 0;
     cal_running = 0;
     loose_mask = 0;
-    last_push_time = -1;
   endfunction
 
   function sfu_aoa_expect loose_item();
@@ -129,8 +126,6 @@ class sfu_aoa_scoreboard;
              item.what);
     item.push_cycle = irq_cycle;
     item.push_time = push_time;
-    item.prior_push_time = last_push_time;
-    last_push_time = push_time;
     item.dropped = dropped;
     item.tag = next_tag;
     next_tag++;
