@@ -34,7 +34,6 @@ class sfu_aoa_env;
   // The push monitor clears IRQ_STATUS after every push it sees, so each push gives its
   // own rising edge of irq.
   bit irq_service;
-  longint irq_cycles[$];
   bit [3:0] irq_seen;
 
   function new(virtual clk_rst_if vclk, virtual apb_if vapb, virtual adc_if vadc_a,
@@ -393,7 +392,6 @@ class sfu_aoa_env;
       if (was_high) continue;
       was_high = 1;
       cycle = vclk.cb.cycle;
-      irq_cycles.push_back(cycle);
       if (!irq_service) continue;
       scoreboard.irq_pending = 1;
       read_reg(AOA_IRQ_STATUS, status);

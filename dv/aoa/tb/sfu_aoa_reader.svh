@@ -4,7 +4,6 @@ class sfu_aoa_reader;
   sfu_apb_driver apb;
   sfu_aoa_scoreboard scoreboard;
   virtual clk_rst_if vclk;
-  longint last_pop_cycle;
 
   function new(sfu_apb_driver apb, sfu_aoa_scoreboard scoreboard, virtual clk_rst_if vclk);
     this.apb = apb;
@@ -34,7 +33,6 @@ class sfu_aoa_reader;
     if (count == 0) return;
     entry = new();
     for (int w = 0; w < AOA_WORDS; w++) read(AOA_FIFO_DATA0 + 12'(4 * w), entry.words[w]);
-    last_pop_cycle = apb.last_access_cycle;
     got = 1;
 
     // the push of this entry is matched to its frame first

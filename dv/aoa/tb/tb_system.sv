@@ -128,17 +128,7 @@ module tb_aoa_system #(
     test = new(env);
     $display("running aoa_system with FFT_N=%0d WINDOW=%0d, model seed %0d", FFT_N, WINDOW,
              model_seed);
-    fork
-      begin
-        apb_top.psel = 0;
-        apb_top.penable = 0;
-        apb_top.pwrite = 0;
-        apb_top.paddr = 0;
-        apb_top.pwdata = 0;
-        apb_top.pstrb = 0;
-        apb_top.pprot = 0;
-      end
-    join
+    env.top_apb.idle();
     test.run();
   end
 endmodule
