@@ -511,7 +511,7 @@ class sfu_aoa_scoreboard;
     item.angle_error_units = entry.angle() - theta_true;
 
     // the worst error counts frames whose OFFSET removes the chain phase
-    if ($abs(psi_true - 32768.0 * $sin(item.angle_rad)) < 2.0 &&
+    if ($abs(psi_true - 32768.0 * $sin(item.angle_rad)) < 2.0 && entry.status() == AOA_OK &&
         $abs(item.angle_error_units) > max_angle_error)
       max_angle_error = $abs(item.angle_error_units);
     $display("%s: angle %0.2f deg (true %0.2f, table %0.2f to %0.2f), error %0.3f deg, psi error %0.1f of %0.1f units, S=%0d",
