@@ -123,8 +123,9 @@ Reset
 While ``rst_n`` is low, and until its synchronized release has completed,
 no port accepts a transfer. ``pready`` is low and the ADC samples are
 ignored. ``pready`` rises one cycle after the internal reset ends, so it is
-high from the third rising edge of ``clk`` after ``rst_n`` rises. The reset
-clears all state and every register to its reset value. The block has one
+high from the third rising edge of ``clk`` after ``rst_n`` rises. An APB
+access whose setup phase is in the cycle in which ``rst_n`` rises therefore
+sees two wait states. The reset clears all state and every register to its reset value. The block has one
 clock domain, so this is its only hardware reset.
 
 The soft resets act on one part of the block each, in the cycle after the
@@ -666,6 +667,11 @@ When requests meet
        each register.
    * - ``ACQ_CFG0``, ``ACQ_CFG1`` or ``FE_CFG`` written during a frame
      - The order is free. These settings must change only between frames.
+   * - ``rx_suspend`` rises or ``RX_ENABLE`` is cleared between the marker
+       decision and the push of that frame's result
+     - The order is free: the result has the status the sums give, or
+       ``ABORTED``. A receive-path reset in that time always gives
+       ``ABORTED``.
 
 Limits
 ------
