@@ -1,7 +1,16 @@
 #!/usr/bin/env bash
-# Synthesis of the default build at the slow corner: synth.sh OUT_DIR
+# Synthesis at the slow corner: synth.sh OUT_DIR [TOP FILE_LIST UNIT..]
 set -euo pipefail
 out=$1
+top=${2:-sfu_top}
+file_list=${3:-rtl/sfu.f}
+sdc=syn/$top.sdc
+if [[ $# -gt 3 ]]; then
+  units=("${@:4}")
+else
+  units=(sfu_fe sfu_acq sfu_fft sfu_fpd sfu_tsu sfu_rng sfu_trk sfu_host)
+fi
+threads=${SYNTH_THREADS:-$(nproc)}
 mkdir -p "$out"
 rm -rf "$out/stages"
 
@@ -16,15 +25,19 @@ libs=(
   "$lib"/fakeram7_256x256.lib
 )
 
-gatesyn tools/synth.tcl "$out" "$(nproc)" "${libs[@]}" 2>&1 | tee "$out/synth.log"
+gatesyn tools/synth.tcl "$out" "$threads" "$top" "$file_list" "$sdc" "${libs[@]}" 2>&1 | tee "$out/synth.log"
 
 # cells and area per unit, from a second run that keeps the unit borders
 if [[ ${SYNTH_UNITS:-1} == 1 ]]; then
   mkdir -p "$out/units"
-  SYNTH_KEEP_UNITS=1 gatesyn tools/synth.tcl "$out/units" "$(nproc)" "${libs[@]}" >"$out/units/synth.log" 2>&1
-  awk '/^=== sfu_/ { unit = $2 } unit != "" && / cells$/ { printf "%-10s %8d cells %10.1f um2\n", unit, $1, $2; unit = "" }' \
+  SYNTH_KEEP_UNITS="${units[*]}" gatesyn tools/synth.tcl "$out/units" "$threads" "$top" "$file_list" "$sdc" \
+    "${libs[@]}" >"$out/units/synth.log" 2>&1
+  awk '/^=== sfu_/ { unit = $2 } unit != "" && / cells$/ { printf "%-14s %8d cells %10.1f um2\n", unit, $1, $2; unit = "" }' \
     "$out/units/stat_units.txt" >"$out/units.txt"
-  [[ $(wc -l <"$out/units.txt") -ge 9 ]] || { echo "synth: missing figures per unit"; exit 1; }
+  # one line per unit and one for the whole design
+  for unit in "$top" "${units[@]}"; do
+    grep -q "^$unit " "$out/units.txt" || { echo "synth: no figures for $unit"; exit 1; }
+  done
 fi
 
 # hold at the fast corner
@@ -37,9 +50,9 @@ for file in "${libs[@]}"; do
 done
 cat >"$out/hold.tcl" <<END
 foreach file {${fast[*]}} { read_liberty \$file }
-read_verilog $out/sfu_top.v
-link_design sfu_top
-read_sdc syn/sfu_top.sdc
+read_verilog $out/$top.v
+link_design $top
+read_sdc $sdc
 report_checks -path_delay min -group_path_count 20 -format end
 report_checks -path_delay min
 report_worst_slack -min
@@ -48,7 +61,7 @@ END
 sta -no_init -exit "$out/hold.tcl" >"$out/hold.txt" 2>&1 || echo "synth: hold timing did not run"
 
 # every report is there and setup is met
-for file in sfu_top.v stat.txt timing.txt hold.txt; do
+for file in "$top.v" stat.txt timing.txt hold.txt; do
   [[ -s $out/$file ]] || { echo "synth: missing $out/$file"; exit 1; }
 done
 grep -q "worst setup slack" "$out/timing.txt" || { echo "synth: no slack in the timing report"; exit 1; }

@@ -1,7 +1,10 @@
-# Synthesis of sfu_top at the slow corner: synth.tcl OUT_DIR THREADS LIB..
+# Synthesis at the slow corner: synth.tcl OUT_DIR THREADS TOP FILE_LIST SDC LIB..
 set out [lindex $argv 0]
 set threads [lindex $argv 1]
-set libs [lrange $argv 2 end]
+set top [lindex $argv 2]
+set file_list [lindex $argv 3]
+set sdc [lindex $argv 4]
+set libs [lrange $argv 5 end]
 
 # expand a file list
 proc list_sources {list} {
@@ -24,7 +27,7 @@ proc list_sources {list} {
 }
 
 set sources {}
-foreach file [list_sources rtl/sfu.f] {
+foreach file [list_sources $file_list] {
   if {[lsearch -exact $sources $file] < 0} {
     lappend sources $file
   }
@@ -34,15 +37,19 @@ set_thread_count $threads
 read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 set_design_rules -same_polarity
 
-# For the figures per unit the units keep their borders but are built in
-# place as one design. The sign-off netlist stays flat.
-set keep_units [info exists ::env(SYNTH_KEEP_UNITS)]
-if {$keep_units} {
-  set_keep_hierarchy -in_place sfu_fe sfu_acq sfu_fft sfu_fpd sfu_tsu sfu_rng sfu_trk sfu_host
+# For the figures per unit the units named in SYNTH_KEEP_UNITS keep their
+# borders but are built in place as one design. The sign-off netlist stays
+# flat.
+set keep_units {}
+if {[info exists ::env(SYNTH_KEEP_UNITS)]} {
+  set keep_units $::env(SYNTH_KEEP_UNITS)
 }
-read_rtl -top sfu_top -include rtl/include -define SFU_ASAP7_MACROS -ignore_assertions $sources
+if {[llength $keep_units] > 0} {
+  set_keep_hierarchy -in_place {*}$keep_units
+}
+read_rtl -top $top -include rtl/include -define SFU_ASAP7_MACROS -ignore_assertions $sources
 link_design
-read_sdc syn/sfu_top.sdc
+read_sdc $sdc
 
 # Synthesis aims at late paths 5% slower than the library says, to leave room
 # for what layout loses. Without it the adders were built just fast enough and
@@ -50,9 +57,9 @@ read_sdc syn/sfu_top.sdc
 set_timing_derate -late 1.05
 
 synthesize -stages $out/stages
-write_netlist $out/sfu_top.v
+write_netlist $out/$top.v
 report_cell_usage -flat > $out/stat.txt
-if {$keep_units} {
+if {[llength $keep_units] > 0} {
   report_cell_usage > $out/stat_units.txt
 }
 
