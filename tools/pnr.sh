@@ -1,12 +1,21 @@
 #!/usr/bin/env bash
-# Place and route of a synthesized netlist: pnr.sh NETLIST OUT_DIR [FLOW_VARIABLE=VALUE ..]
+# Place and route of a synthesized netlist: pnr.sh NETLIST OUT_DIR [CONFIG.mk] [FLOW_VARIABLE=VALUE ..]
 set -euo pipefail
 netlist=$(realpath "$1")
 out=$(realpath -m "$2")
 shift 2
 root=$(pwd)
+config=$root/syn/config.mk
+if [[ $# -gt 0 && $1 == *.mk ]]; then
+  config=$(realpath "$1")
+  shift
+fi
 flow=${FLOW_HOME:?FLOW_HOME must name the flow folder}
-results=$out/results/asap7/sfu_top/base
+
+# The netlist is named after its top, whose constraints lie beside the
+# flow settings.
+top=$(basename "$netlist" .v)
+results=$out/results/asap7/$top/base
 
 # Make is told below that the netlist is old, so it would keep the stages of
 # an earlier run, and every run starts from an empty folder.
@@ -16,10 +25,10 @@ mkdir -p "$results"
 # The flow would rebuild the netlist from the RTL, so we hand it ours as the
 # output of its synthesis step and tell make that both files are up to date.
 cp -p "$netlist" "$results/1_2_yosys.v"
-cp -p "$root/syn/sfu_top.sdc" "$results/1_2_yosys.sdc"
+cp -p "$root/syn/$top.sdc" "$results/1_2_yosys.sdc"
 
 make -f "$flow/Makefile" \
-  DESIGN_CONFIG="$root/syn/config.mk" \
+  DESIGN_CONFIG="$config" \
   WORK_HOME="$out" \
   FLOW_HOME="$flow" \
   OPENROAD_EXE="$(command -v laypnr)" \
