@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Sign-off figures of a layout run: pnr_report.py PNR_DIR"""
+"""Sign-off figures of a layout run: pnr_report.py PNR_DIR [DESIGN MACROS]"""
 
 import json
 import re
@@ -31,11 +31,13 @@ def metric(data, key, path):
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: pnr_report.py PNR_DIR")
+    if len(sys.argv) not in (2, 4):
+        fail("usage: pnr_report.py PNR_DIR [DESIGN MACROS]")
     run = Path(sys.argv[1])
-    reports = run / "reports/asap7/sfu_top/base"
-    logs = run / "logs/asap7/sfu_top/base"
+    design = sys.argv[2] if len(sys.argv) == 4 else "sfu_top"
+    expected_macros = int(sys.argv[3]) if len(sys.argv) == 4 else None
+    reports = run / f"reports/asap7/{design}/base"
+    logs = run / f"logs/asap7/{design}/base"
 
     # slack per corner and unrouted nets
     signoff = reports / "6_signoff.rpt"
@@ -109,8 +111,12 @@ def main():
         problems.append(f"{unrouted} unrouted nets")
     if drc:
         problems.append(f"{int(drc)} router DRC violations")
-    if macros == 0:
+    # The baseband must have placed its macros, and a design that names its
+    # count must have placed exactly that many.
+    if expected_macros is None and macros == 0:
         problems.append("no macros placed")
+    if expected_macros is not None and macros != expected_macros:
+        problems.append(f"{int(macros)} macros placed, expected {expected_macros}")
     if problems:
         fail(", ".join(problems))
     print("pnr: layout met")
