@@ -3,7 +3,8 @@
 // slip at its end and hand every sample to the taps of its lag modulo four,
 // so a tap adds at most one sample a cycle. The cycle that adds the last
 // sample of a period copies all 2W + 8 taps into the holding bank, and the
-// adders start the next period in the cycle after.
+// adders start the next period in the cycle after. Each sample is signed by
+// its chip in the cycle after it is sorted and added in the cycle after that.
 
 module sfu_aoa_taps #(
     parameter FFT_N  = 1024,
@@ -215,23 +216,33 @@ module sfu_aoa_taps #(
   end
 
   // period boundaries into the adders
+  // The cells sign their samples in s1 and add them in s2.
   reg taps_fresh_s1;
   reg taps_close_s1;
   reg [SYM_COUNT_W-1:0] taps_period_s1;
+  reg taps_fresh_s2;
+  reg taps_close_s2;
+  reg [SYM_COUNT_W-1:0] taps_period_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taps_fresh_s1   <= 1'b0;
       taps_close_s1   <= 1'b0;
       taps_period_s1  <= {SYM_COUNT_W{1'b0}};
+      taps_fresh_s2   <= 1'b0;
+      taps_close_s2   <= 1'b0;
+      taps_period_s2  <= {SYM_COUNT_W{1'b0}};
       aoa_taps_close  <= 1'b0;
       aoa_taps_period <= {SYM_COUNT_W{1'b0}};
     end else begin
       taps_fresh_s1  <= taps_restart || taps_close_s1;
       taps_close_s1  <= taps_end;
       taps_period_s1 <= taps_count;
-      aoa_taps_close <= taps_close_s1;
-      if (taps_close_s1) aoa_taps_period <= taps_period_s1;
+      taps_fresh_s2  <= taps_fresh_s1;
+      taps_close_s2  <= taps_close_s1;
+      taps_period_s2 <= taps_period_s1;
+      aoa_taps_close <= taps_close_s2;
+      if (taps_close_s2) aoa_taps_period <= taps_period_s2;
     end
   end
 
@@ -255,8 +266,8 @@ module sfu_aoa_taps #(
           .taps_cell_i(taps_class[0+:SAMPLE_W]),
           .taps_cell_q(taps_class[SAMPLE_W+:SAMPLE_W]),
           .taps_cell_chip(taps_code[2*ENTRY+:2]),
-          .taps_cell_fresh(taps_fresh_s1),
-          .taps_cell_close(taps_close_s1),
+          .taps_cell_fresh(taps_fresh_s2),
+          .taps_cell_close(taps_close_s2),
           .taps_cell_hold(taps_hold_a[AOA_TAP_PAIR_W*tap+:AOA_TAP_PAIR_W])
       );
 
@@ -268,8 +279,8 @@ module sfu_aoa_taps #(
           .taps_cell_i(taps_class[2*SAMPLE_W+:SAMPLE_W]),
           .taps_cell_q(taps_class[3*SAMPLE_W+:SAMPLE_W]),
           .taps_cell_chip(taps_code[2*ENTRY+:2]),
-          .taps_cell_fresh(taps_fresh_s1),
-          .taps_cell_close(taps_close_s1),
+          .taps_cell_fresh(taps_fresh_s2),
+          .taps_cell_close(taps_close_s2),
           .taps_cell_hold(taps_hold_b[AOA_TAP_PAIR_W*tap+:AOA_TAP_PAIR_W])
       );
     end

@@ -1,4 +1,4 @@
-// One complex tap of one antenna, its running sum and its held copy
+// One complex tap of one antenna, its signed sample, running sum and held copy
 
 module sfu_aoa_taps_cell #(
     parameter FFT_N  = 1024,
@@ -32,23 +32,32 @@ module sfu_aoa_taps_cell #(
 
   reg [AOA_TAP_W-1:0] taps_sum_i;
   reg [AOA_TAP_W-1:0] taps_sum_q;
+  reg [SAMPLE_W-1:0] taps_term_i_s2;
+  reg [SAMPLE_W-1:0] taps_term_q_s2;
+  reg taps_minus_s2;
 
   // chip sign
-  // A minus chip adds the complement of the sample and a carry of one, so
-  // the chip only drives an XOR and the carry in on its way to the adder.
+  // A minus chip adds the complement of the sample and a carry of one. The
+  // chip bits reach every tap of their entry, so the signed sample is
+  // registered and the adder starts from flops in the next cycle.
   wire taps_plus = taps_cell_chip == CHIP_PLUS;
   wire taps_minus = taps_cell_chip == CHIP_MINUS;
-  wire [AOA_TAP_W-1:0] taps_flip = {AOA_TAP_W{taps_minus}};
-  wire [AOA_TAP_W-1:0] taps_keep = {AOA_TAP_W{taps_plus || taps_minus}};
-  wire [AOA_TAP_W-1:0] taps_wide_i = {
-    {(AOA_TAP_W - SAMPLE_W) {taps_cell_i[SAMPLE_W-1]}}, taps_cell_i
+  wire [SAMPLE_W-1:0] taps_flip = {SAMPLE_W{taps_minus}};
+  wire [SAMPLE_W-1:0] taps_keep = {SAMPLE_W{taps_plus || taps_minus}};
+
+  always @(posedge clk) begin
+    taps_term_i_s2 <= (taps_cell_i ^ taps_flip) & taps_keep;
+    taps_term_q_s2 <= (taps_cell_q ^ taps_flip) & taps_keep;
+    taps_minus_s2  <= taps_minus;
+  end
+
+  wire [AOA_TAP_W-1:0] taps_term_i = {
+    {(AOA_TAP_W - SAMPLE_W) {taps_term_i_s2[SAMPLE_W-1]}}, taps_term_i_s2
   };
-  wire [AOA_TAP_W-1:0] taps_wide_q = {
-    {(AOA_TAP_W - SAMPLE_W) {taps_cell_q[SAMPLE_W-1]}}, taps_cell_q
+  wire [AOA_TAP_W-1:0] taps_term_q = {
+    {(AOA_TAP_W - SAMPLE_W) {taps_term_q_s2[SAMPLE_W-1]}}, taps_term_q_s2
   };
-  wire [AOA_TAP_W-1:0] taps_term_i = (taps_wide_i ^ taps_flip) & taps_keep;
-  wire [AOA_TAP_W-1:0] taps_term_q = (taps_wide_q ^ taps_flip) & taps_keep;
-  wire [AOA_TAP_W-1:0] taps_carry = {{(AOA_TAP_W - 1) {1'b0}}, taps_minus};
+  wire [AOA_TAP_W-1:0] taps_carry = {{(AOA_TAP_W - 1) {1'b0}}, taps_minus_s2};
 
   // add, or start the next period
   wire [AOA_TAP_W-1:0] taps_base_i = taps_cell_fresh ? {AOA_TAP_W{1'b0}} : taps_sum_i;

@@ -25,7 +25,8 @@ module sfu_aoa_taps_checker #(
     taps_slip,
     taps_take_slip,
     taps_fresh_s1,
-    taps_close_s1
+    taps_close_s1,
+    taps_close_s2
 );
 
   localparam ACC_WIDTH = 20;
@@ -58,6 +59,7 @@ module sfu_aoa_taps_checker #(
   input logic taps_take_slip;
   input logic taps_fresh_s1;
   input logic taps_close_s1;
+  input logic taps_close_s2;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -78,11 +80,11 @@ module sfu_aoa_taps_checker #(
   else $error("two closes within %0d cycles", FFT_N / 2 - 1);
 
   a_close_after_end :
-  assert property (taps_end |-> ##2 aoa_taps_close)
+  assert property (taps_end |-> ##3 aoa_taps_close)
   else $error("period ended without a close");
 
   a_close_from_end :
-  assert property (aoa_taps_close |-> $past(taps_end, 2))
+  assert property (aoa_taps_close |-> $past(taps_end, 3))
   else $error("close without a period end");
 
   logic [SYM_COUNT_W-1:0] taps_expect_period;
@@ -105,6 +107,8 @@ module sfu_aoa_taps_checker #(
       taps_restart
   ) && !$past(
       taps_restart, 2
+  ) && !$past(
+      taps_restart, 3
   ) |-> aoa_taps_period == taps_expect_period)
   else $error("closed period %0d, expected %0d", aoa_taps_period, taps_expect_period);
 
@@ -166,7 +170,7 @@ module sfu_aoa_taps_checker #(
   // The held taps change only when a period closes, and the adders restart
   // only after a close or at period 0, so a slip never moves a sum.
   a_hold_stable :
-  assert property (!taps_close_s1 |=> $stable(
+  assert property (!taps_close_s2 |=> $stable(
       {aoa_taps_hold_a, aoa_taps_hold_b, aoa_taps_noise_a, aoa_taps_noise_b}
   ))
   else $error("holding bank changed without a close");
@@ -211,5 +215,6 @@ bind sfu_aoa_taps sfu_aoa_taps_checker #(
     .taps_slip(taps_slip),
     .taps_take_slip(taps_take_slip),
     .taps_fresh_s1(taps_fresh_s1),
-    .taps_close_s1(taps_close_s1)
+    .taps_close_s1(taps_close_s1),
+    .taps_close_s2(taps_close_s2)
 );
