@@ -255,7 +255,46 @@ module sfu_aoa_xprod #(
     end
   end
 
-  wire [2:0] xprod_step_s6 = xprod_tag_s6[COUNT_W+:3];
+  wire [2:0] xprod_step_s5 = xprod_tag_s5[COUNT_W+:3];
+
+  // step decode for the combine
+  // The step reaches every bit of the combine's select and of the value
+  // enables, so it is decoded from s5 into flops of its own.
+  reg xprod_subtract_s6;
+  reg xprod_add_e_a_s6;
+  reg xprod_add_e_b_s6;
+  reg xprod_add_p_im_s6;
+  reg xprod_add_p_re_s6;
+  reg xprod_load_e_a_s6;
+  reg xprod_load_e_b_s6;
+  reg xprod_load_p_im_s6;
+  reg xprod_load_p_re_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xprod_subtract_s6  <= 1'b0;
+      xprod_add_e_a_s6   <= 1'b0;
+      xprod_add_e_b_s6   <= 1'b0;
+      xprod_add_p_im_s6  <= 1'b0;
+      xprod_add_p_re_s6  <= 1'b0;
+      xprod_load_e_a_s6  <= 1'b1;
+      xprod_load_e_b_s6  <= 1'b0;
+      xprod_load_p_im_s6 <= 1'b0;
+      xprod_load_p_re_s6 <= 1'b0;
+    end else begin
+      xprod_subtract_s6 <= (xprod_step_s5 == STEP_P_IM) || (xprod_step_s5 == STEP_P_RE);
+      xprod_add_e_a_s6 <= xprod_step_s5 == STEP_E_A_ADD;
+      xprod_add_e_b_s6 <= xprod_step_s5 == STEP_E_B_ADD;
+      xprod_add_p_im_s6 <= xprod_step_s5 == STEP_P_IM;
+      xprod_add_p_re_s6 <= xprod_step_s5 == STEP_P_RE;
+      xprod_load_e_a_s6 <= (xprod_step_s5 == STEP_E_A_LOAD) || (xprod_step_s5 == STEP_E_A_ADD);
+      xprod_load_e_b_s6 <= (xprod_step_s5 == STEP_E_B_LOAD) || (xprod_step_s5 == STEP_E_B_ADD);
+      xprod_load_p_im_s6 <= (xprod_step_s5 == STEP_P_FIRST) || (xprod_step_s5 == STEP_P_IM);
+      xprod_load_p_re_s6 <= (xprod_step_s5 == STEP_P_FIRST) || (xprod_step_s5 == STEP_P_RE) ||
+          (xprod_step_s5 == 3'd7);
+    end
+  end
+
   wire xprod_issue_s7 = xprod_tag_s7[STEP_TAG_W-1];
   wire xprod_noise_s7 = xprod_tag_s7[STEP_TAG_W-2];
   wire [2:0] xprod_step_s7 = xprod_tag_s7[COUNT_W+:3];
@@ -450,21 +489,14 @@ module sfu_aoa_xprod #(
       reg [VALUE_W-1:0] xprod_e_b_s7;
       reg [VALUE_W-1:0] xprod_p_re_s7;
       reg [VALUE_W-1:0] xprod_p_im_s7;
-      reg [VALUE_W-1:0] xprod_combine_base;
-      wire xprod_combine_subtract = (xprod_step_s6 == STEP_P_IM) || (xprod_step_s6 == STEP_P_RE);
+      wire xprod_combine_subtract = xprod_subtract_s6;
       wire [VALUE_W-1:0] xprod_combine_term = {xprod_product_s6[PRODUCT_W-1], xprod_product_s6} ^
           {VALUE_W{xprod_combine_subtract}};
+      wire [VALUE_W-1:0] xprod_combine_base = (xprod_e_a_s7 & {VALUE_W{xprod_add_e_a_s6}}) |
+          (xprod_e_b_s7 & {VALUE_W{xprod_add_e_b_s6}}) |
+          (xprod_p_im_s7 & {VALUE_W{xprod_add_p_im_s6}}) |
+          (xprod_p_re_s7 & {VALUE_W{xprod_add_p_re_s6}});
       wire [VALUE_W-1:0] xprod_combined;
-
-      always @(*) begin
-        case (xprod_step_s6)
-          STEP_E_A_ADD: xprod_combine_base = xprod_e_a_s7;
-          STEP_E_B_ADD: xprod_combine_base = xprod_e_b_s7;
-          STEP_P_IM: xprod_combine_base = xprod_p_im_s7;
-          STEP_P_RE: xprod_combine_base = xprod_p_re_s7;
-          default: xprod_combine_base = {VALUE_W{1'b0}};
-        endcase
-      end
 
       sfu_acq_add #(
           .WIDTH(VALUE_W)
@@ -476,16 +508,10 @@ module sfu_aoa_xprod #(
       );
 
       always @(posedge clk) begin
-        case (xprod_step_s6)
-          STEP_E_A_LOAD, STEP_E_A_ADD: xprod_e_a_s7 <= xprod_combined;
-          STEP_E_B_LOAD, STEP_E_B_ADD: xprod_e_b_s7 <= xprod_combined;
-          STEP_P_FIRST: begin
-            xprod_p_re_s7 <= xprod_combined;
-            xprod_p_im_s7 <= xprod_combined;
-          end
-          STEP_P_IM: xprod_p_im_s7 <= xprod_combined;
-          default: xprod_p_re_s7 <= xprod_combined;
-        endcase
+        if (xprod_load_e_a_s6) xprod_e_a_s7 <= xprod_combined;
+        if (xprod_load_e_b_s6) xprod_e_b_s7 <= xprod_combined;
+        if (xprod_load_p_im_s6) xprod_p_im_s7 <= xprod_combined;
+        if (xprod_load_p_re_s6) xprod_p_re_s7 <= xprod_combined;
       end
 
       // saturating adds into the sums
@@ -508,13 +534,30 @@ module sfu_aoa_xprod #(
         end
       end
 
+      // old sums, masked in the first period
+      // The write flag reaches every bit of four sums, so we register the
+      // masked sums a cycle ahead of the adders. The updates of a lane come
+      // at least four cycles apart, so the head, the noise sums, the tag and
+      // the flag never change in the cycle before an update.
       wire [AOA_SUM_W-1:0] xprod_keep = {AOA_SUM_W{!xprod_write}};
-      wire [AOA_SUM_W-1:0] xprod_old_p_re = xprod_head[0+:AOA_SUM_W] & xprod_keep;
-      wire [AOA_SUM_W-1:0] xprod_old_p_im = xprod_head[AOA_SUM_W+:AOA_SUM_W] & xprod_keep;
-      wire [AOA_SUM_W-1:0] xprod_old_e_a = (xprod_noise_s7 ? xprod_noise_old_a :
+      wire [AOA_SUM_W-1:0] xprod_masked_p_re = xprod_head[0+:AOA_SUM_W] & xprod_keep;
+      wire [AOA_SUM_W-1:0] xprod_masked_p_im = xprod_head[AOA_SUM_W+:AOA_SUM_W] & xprod_keep;
+      wire [AOA_SUM_W-1:0] xprod_masked_e_a = (xprod_noise_s7 ? xprod_noise_old_a :
           xprod_head[2*AOA_SUM_W+:AOA_SUM_W]) & xprod_keep;
-      wire [AOA_SUM_W-1:0] xprod_old_e_b = (xprod_noise_s7 ? xprod_noise_old_b :
+      wire [AOA_SUM_W-1:0] xprod_masked_e_b = (xprod_noise_s7 ? xprod_noise_old_b :
           xprod_head[3*AOA_SUM_W+:AOA_SUM_W]) & xprod_keep;
+      reg [AOA_SUM_W-1:0] xprod_old_p_re_s7;
+      reg [AOA_SUM_W-1:0] xprod_old_p_im_s7;
+      reg [AOA_SUM_W-1:0] xprod_old_e_a_s7;
+      reg [AOA_SUM_W-1:0] xprod_old_e_b_s7;
+
+      always @(posedge clk) begin
+        xprod_old_p_re_s7 <= xprod_masked_p_re;
+        xprod_old_p_im_s7 <= xprod_masked_p_im;
+        xprod_old_e_a_s7  <= xprod_masked_e_a;
+        xprod_old_e_b_s7  <= xprod_masked_e_b;
+      end
+
       wire [AOA_SUM_W:0] xprod_wide_p_re;
       wire [AOA_SUM_W:0] xprod_wide_p_im;
       wire [AOA_SUM_W:0] xprod_wide_e_a;
@@ -523,7 +566,7 @@ module sfu_aoa_xprod #(
       sfu_acq_add #(
           .WIDTH(AOA_SUM_W + 1)
       ) u_add_p_re (
-          .acq_add_a({xprod_old_p_re[AOA_SUM_W-1], xprod_old_p_re}),
+          .acq_add_a({xprod_old_p_re_s7[AOA_SUM_W-1], xprod_old_p_re_s7}),
           .acq_add_b(widen_value(xprod_p_re_s7)),
           .acq_add_carry(1'b0),
           .acq_add_sum(xprod_wide_p_re)
@@ -532,7 +575,7 @@ module sfu_aoa_xprod #(
       sfu_acq_add #(
           .WIDTH(AOA_SUM_W + 1)
       ) u_add_p_im (
-          .acq_add_a({xprod_old_p_im[AOA_SUM_W-1], xprod_old_p_im}),
+          .acq_add_a({xprod_old_p_im_s7[AOA_SUM_W-1], xprod_old_p_im_s7}),
           .acq_add_b(widen_value(xprod_p_im_s7)),
           .acq_add_carry(1'b0),
           .acq_add_sum(xprod_wide_p_im)
@@ -541,7 +584,7 @@ module sfu_aoa_xprod #(
       sfu_acq_add #(
           .WIDTH(AOA_SUM_W + 1)
       ) u_add_e_a (
-          .acq_add_a({1'b0, xprod_old_e_a}),
+          .acq_add_a({1'b0, xprod_old_e_a_s7}),
           .acq_add_b(widen_value(xprod_e_a_s7)),
           .acq_add_carry(1'b0),
           .acq_add_sum(xprod_wide_e_a)
@@ -550,7 +593,7 @@ module sfu_aoa_xprod #(
       sfu_acq_add #(
           .WIDTH(AOA_SUM_W + 1)
       ) u_add_e_b (
-          .acq_add_a({1'b0, xprod_old_e_b}),
+          .acq_add_a({1'b0, xprod_old_e_b_s7}),
           .acq_add_b(widen_value(xprod_e_b_s7)),
           .acq_add_carry(1'b0),
           .acq_add_sum(xprod_wide_e_b)
