@@ -1,9 +1,9 @@
 // Squared coherence and power ratio of the path, through one divider.
-// We square and multiply the normalized values in two stages, turn the powers
-// of two into a shift of the numerator, and divide the ratio first, because
-// its operands are ready first. A negative exponent shifts the numerator
-// right, which keeps the floor exact: floor(floor(a / 2^k) / b) equals
-// floor(a / (2^k b)).
+// We square the normalized values in two stages and multiply the energies in
+// three, turn the powers of two into a shift of the numerator, and divide the
+// ratio first, because its operands are ready first. A negative exponent
+// shifts the numerator right, which keeps the floor exact:
+// floor(floor(a / 2^k) / b) equals floor(a / (2^k b)).
 
 module sfu_aoa_angle_quality #(
     parameter FFT_N  = 1024,
@@ -57,6 +57,8 @@ module sfu_aoa_angle_quality #(
 
   localparam HALF_W = AOA_NORM_W / 2;
   localparam PARTIAL_W = AOA_NORM_W + HALF_W;
+  localparam QUARTER_W = AOA_NORM_W / 4;
+  localparam PIECE_W = AOA_NORM_W + QUARTER_W;
   localparam NUM_W = AOA_DIV_NUM_W;
   localparam DEN_W = AOA_DIV_DEN_W;
   localparam SQUARE_W = AOA_SQUARE_W;
@@ -71,23 +73,26 @@ module sfu_aoa_angle_quality #(
   reg signed [PARTIAL_W-1:0] quality_x_high_s1;
   reg signed [PARTIAL_W-1:0] quality_y_low_s1;
   reg signed [PARTIAL_W-1:0] quality_y_high_s1;
-  reg [PARTIAL_W-1:0] quality_e_low_s1;
-  reg [PARTIAL_W-1:0] quality_e_high_s1;
+  reg [PIECE_W-1:0] quality_e_piece0_s1;
+  reg [PIECE_W-1:0] quality_e_piece1_s1;
+  reg [PIECE_W-1:0] quality_e_piece2_s1;
+  reg [PIECE_W-1:0] quality_e_piece3_s1;
   reg [AOA_NORM_W-1:0] quality_e_a_s1;
   reg [AOA_NORM_W-1:0] quality_e_b_s1;
   reg [AOA_EXPONENT_W-1:0] quality_ratio_exponent_s1;
   reg [AOA_EXPONENT_W-1:0] quality_coherence_exponent_s1;
 
-  // stage 2: squares, e_A * e_B and the ratio's operands
+  // stage 2: squares, the halves of e_A * e_B and the ratio's operands
   reg [SQUARE_W-1:0] quality_x_square_s2;
   reg [SQUARE_W-1:0] quality_y_square_s2;
-  reg [SQUARE_W-1:0] quality_e_product_s2;
+  reg [PARTIAL_W-1:0] quality_e_low_s2;
+  reg [PARTIAL_W-1:0] quality_e_high_s2;
   reg [AOA_NORM_W-1:0] quality_e_a_s2;
   reg [AOA_EXPONENT_W-1:0] quality_coherence_exponent_s2;
   reg [NUM_W-1:0] quality_ratio_dividend_s2;
   reg quality_ratio_zero_s2;
 
-  // stage 3: x^2 + y^2
+  // stage 3: x^2 + y^2 and e_A * e_B
   reg [SQUARE_W-1:0] quality_square_sum_s3;
   reg [SQUARE_W-1:0] quality_e_product_s3;
   reg [AOA_EXPONENT_W-1:0] quality_coherence_exponent_s3;
@@ -240,8 +245,10 @@ module sfu_aoa_angle_quality #(
     quality_x_high_s1 <= quality_x_signed * quality_x_high;
     quality_y_low_s1 <= quality_y_signed * quality_y_low;
     quality_y_high_s1 <= quality_y_signed * quality_y_high;
-    quality_e_low_s1 <= quality_e_a * quality_e_b[HALF_W-1:0];
-    quality_e_high_s1 <= quality_e_a * quality_e_b[AOA_NORM_W-1:HALF_W];
+    quality_e_piece0_s1 <= quality_e_a * quality_e_b[QUARTER_W-1:0];
+    quality_e_piece1_s1 <= quality_e_a * quality_e_b[2*QUARTER_W-1:QUARTER_W];
+    quality_e_piece2_s1 <= quality_e_a * quality_e_b[3*QUARTER_W-1:2*QUARTER_W];
+    quality_e_piece3_s1 <= quality_e_a * quality_e_b[AOA_NORM_W-1:3*QUARTER_W];
     quality_e_a_s1 <= quality_e_a;
     quality_e_b_s1 <= quality_e_b;
     quality_ratio_exponent_s1 <= quality_shift_b_wide - quality_shift_a_wide +
@@ -268,8 +275,10 @@ module sfu_aoa_angle_quality #(
   always @(posedge clk) begin
     quality_x_square_s2 <= {quality_x_high_s1, {HALF_W{1'b0}}} + quality_x_low_wide_s1;
     quality_y_square_s2 <= {quality_y_high_s1, {HALF_W{1'b0}}} + quality_y_low_wide_s1;
-    quality_e_product_s2 <= {quality_e_high_s1, {HALF_W{1'b0}}} +
-        {{(SQUARE_W - PARTIAL_W) {1'b0}}, quality_e_low_s1};
+    quality_e_low_s2 <= {quality_e_piece1_s1, {QUARTER_W{1'b0}}} +
+        {{(PARTIAL_W - PIECE_W) {1'b0}}, quality_e_piece0_s1};
+    quality_e_high_s2 <= {quality_e_piece3_s1, {QUARTER_W{1'b0}}} +
+        {{(PARTIAL_W - PIECE_W) {1'b0}}, quality_e_piece2_s1};
     quality_e_a_s2 <= quality_e_a_s1;
     quality_ratio_zero_s2 <= (quality_e_a_s1 == {AOA_NORM_W{1'b0}});
     quality_ratio_dividend_s2 <= quality_ratio_left_s1 ? (quality_e_b_wide_s1 << quality_ratio_amount_s1) :
@@ -281,7 +290,8 @@ module sfu_aoa_angle_quality #(
 
   always @(posedge clk) begin
     quality_square_sum_s3 <= quality_x_square_s2 + quality_y_square_s2;
-    quality_e_product_s3 <= quality_e_product_s2;
+    quality_e_product_s3 <= {quality_e_high_s2, {HALF_W{1'b0}}} +
+        {{(SQUARE_W - PARTIAL_W) {1'b0}}, quality_e_low_s2};
     quality_coherence_exponent_s3 <= quality_coherence_exponent_s2;
   end
 
