@@ -41,7 +41,8 @@ CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TES
   --step coverage='$(MAKE) -s coverage'
 
 .PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang lint-aoa test test-unit test-top test-aoa \
-  elab elab-aoa elab-aoa-refused synth pnr equiv equiv-routed gl-exchange gl-reset clean
+  elab elab-aoa elab-aoa-refused synth pnr equiv equiv-routed gl-exchange gl-reset \
+  synth-aoa pnr-aoa equiv-aoa equiv-aoa-routed gl-aoa gl-aoa-reset clean
 
 all: lint elab test
 
@@ -165,6 +166,51 @@ gl-exchange: $(GL_NETLIST)
 
 gl-reset: $(GL_NETLIST)
 	$(SIM) $(GL_DIR)/reset tb_reset 1 $(GL_NETLIST) $(GL_MACROS) $(GL_CELLS) $(GL_SIM_ARGS) dv/gl/tb_reset.f
+
+# angle-of-arrival block at its default sizes, through the same scripts
+AOA_UNITS := sfu_aoa_fe sfu_aoa_acq sfu_aoa_taps sfu_aoa_xprod sfu_aoa_angle sfu_aoa_host
+AOA_SYNTH = $(BUILD)/synth-aoa
+AOA_NETLIST = $(AOA_SYNTH)/sfu_aoa.v
+AOA_PNR_DIR = $(BUILD)/pnr-aoa
+AOA_ROUTED = $(AOA_PNR_DIR)/results/asap7/sfu_aoa/base/6_final.v
+AOA_GL_NETLIST ?= $(AOA_NETLIST)
+
+# The block reads no array past its end, so an x of its RTL is compared as a
+# value in the equivalence runs.
+AOA_EQUIV = EQ_X_DONT_CARE=0 $(EQUIV)
+
+synth-aoa:
+	$(SYNTH) $(AOA_SYNTH) sfu_aoa $(AOA_F) $(AOA_UNITS)
+
+$(AOA_NETLIST): $(shell grep -v '^[+-]' $(AOA_F)) syn/sfu_aoa.sdc
+	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(AOA_SYNTH) sfu_aoa $(AOA_F)
+
+pnr-aoa:
+	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(AOA_SYNTH) sfu_aoa $(AOA_F)
+	$(PNR_FLOW) $(AOA_NETLIST) $(AOA_PNR_DIR) syn/aoa_config.mk
+	python3 syn/pnr_report.py $(AOA_PNR_DIR) sfu_aoa 0
+	$(AOA_EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
+
+equiv-aoa: $(AOA_NETLIST)
+	$(AOA_EQUIV) $(AOA_NETLIST) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/synth sfu_aoa $(AOA_F)
+
+equiv-aoa-routed:
+	$(AOA_EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
+
+# One line-of-sight frame on the netlist beside an RTL twin of the top, which
+# dv/gl/sfu_aoa.sv compares on every port. The twin takes the units from the
+# block's own list.
+gl-aoa: $(AOA_GL_NETLIST)
+	mkdir -p $(GL_DIR)
+	sed 's/^module sfu_aoa\b/module sfu_aoa_gates/' $(AOA_GL_NETLIST) > $(GL_DIR)/sfu_aoa_gates.v
+	sed 's/^module sfu_aoa\b/module sfu_aoa_rtl/' rtl/aoa/sfu_aoa.v > $(GL_DIR)/sfu_aoa_rtl.v
+	grep -v '^rtl/aoa/sfu_aoa\.v$$' $(AOA_F) > $(GL_DIR)/aoa_units.f
+	$(SIM) $(GL_DIR)/aoa tb_aoa 7 dv/gl/tb_aoa_gl.f $(GL_DIR)/aoa_units.f $(GL_DIR)/sfu_aoa_rtl.v \
+	  $(GL_DIR)/sfu_aoa_gates.v $(GL_CELLS) $(GL_SIM_ARGS) dv/models/sfu_models.c dv/aoa/models/sfu_aoa_ref.c \
+	  FFT_N=1024 WINDOW=32 +TEST=aoa_los +FRAMES=1
+
+gl-aoa-reset: $(AOA_GL_NETLIST)
+	$(SIM) $(GL_DIR)/aoa-reset tb_aoa_reset 1 $(AOA_GL_NETLIST) $(GL_CELLS) $(GL_SIM_ARGS) dv/gl/tb_aoa_reset.f
 
 clean:
 	rm -rf $(BUILD)
