@@ -85,7 +85,7 @@ symbol in the baseband's ``sfu_fe_sine_rom``, with the step rounded to
 exact arithmetic on the table values. The slip for boundary s + 2 is set in
 the cycle after the close of period s. The judgment of period s comes 3W/8
 + 24 to 3W/8 + 29 cycles after the cycle that holds b_{s+1}, which leaves
-four cycles of margin to ``AOA_JUDGE_DELAY`` at every build. A
+at least four cycles of margin to ``AOA_JUDGE_DELAY`` at every build. A
 receive-path reset after the OK end but before the push sends a second end
 with ``ABORTED``, and the angle unit then pushes that instead.
 
@@ -99,8 +99,11 @@ its chip from a fixed place of a rotating copy of the code (N/2 flops).
 Selecting the chip from ``host_code`` instead would put about 9,000
 two-input multiplexers in front of the adders at N = 1,024 and W = 64. The
 cycle that adds the last sample of a period copies all 2W + 8 taps into the
-holding bank, two cycles after the front end's output held that sample, and
-the adders start the next period in the cycle after, with no gap.
+holding bank, three cycles after the front end's output held that sample, and
+the adders start the next period in the cycle after, with no gap. A sample is
+signed by its chip into a register of its tap first, so the chip bits, each
+of which reaches all taps of its place in the copy, never drive an adder
+directly.
 
 Cross products
 ~~~~~~~~~~~~~~
