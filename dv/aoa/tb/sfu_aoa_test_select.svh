@@ -1,5 +1,7 @@
 // Test chosen by +TEST=<name>; aoa_system has a top of its own
 
+`include "sfu_aoa_tests_accuracy.svh"
+
 function automatic sfu_aoa_test_base sfu_aoa_test_create(string name, sfu_aoa_env env);
   sfu_aoa_test_los los;
   sfu_aoa_test_two_path two_path;
@@ -71,6 +73,10 @@ function automatic sfu_aoa_test_base sfu_aoa_test_create(string name, sfu_aoa_en
     "aoa_random": begin
       random = new(env);
       return random;
+    end
+    "aoa_accuracy": begin
+      sfu_aoa_test_accuracy accuracy = new(env);
+      return accuracy;
     end
     default: return null;
   endcase
