@@ -39,7 +39,7 @@ CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TES
   --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants' \
   --step coverage='$(MAKE) -s coverage'
 
-.PHONY: all check accuracy coverage formal mutants lint lint-verilator lint-slang lint-aoa test test-unit test-top \
+.PHONY: all check accuracy accuracy-aoa accuracy-aoa-two-path coverage formal mutants lint lint-verilator lint-slang lint-aoa test test-unit test-top \
   elab elab-aoa elab-aoa-refused synth pnr equiv equiv-routed gl-exchange gl-reset clean
 
 all: lint elab test
@@ -87,6 +87,17 @@ test-top:
 accuracy:
 	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group accuracy
 	python3 dv/scripts/accuracy.py --build $(BUILD)/regress
+
+# The angle-of-arrival block's angle error over 1,000 frames in ten runs, against its target
+# on the line of sight and reported alone on the two-path channel. The figures are pooled
+# even when a run fails, and the pooling then fails too.
+accuracy-aoa:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group accuracy_aoa; \
+	python3 dv/scripts/accuracy_aoa.py --build $(BUILD)/regress --group accuracy_aoa --frames 1000 --target 2.0
+
+accuracy-aoa-two-path:
+	python3 dv/scripts/regress.py --list dv/tests.txt --build $(BUILD)/regress --sim $(SIM) --jobs $(JOBS) --group accuracy_aoa_two_path; \
+	python3 dv/scripts/accuracy_aoa.py --build $(BUILD)/regress --group accuracy_aoa_two_path --frames 1000
 
 formal:
 	bash dv/formal/run.sh
