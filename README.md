@@ -93,16 +93,18 @@ calls it.
 | `make mutants` | the 38 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the proofs of those that cannot change an output |
 | `make coverage` | line and branch coverage of `rtl/` and every covergroup bin of the top-level testbench, with Verilator |
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
+| `make accuracy-aoa` | the angle-of-arrival block's 1,000-frame angle-accuracy target over ten seeds |
+| `make accuracy-aoa-two-path` | the same frames on the two-path channel, reported without a target |
 | `make synth` | synthesis of the default build at the slow corner, with the cells and area of each unit |
 | `make pnr` | synthesis, place and route at the WC and BC corners, the sign-off figures, and the routed netlist against the RTL |
 | `make equiv` | the synthesized netlist against the RTL |
 | `make gl-exchange` | an exchange with a ranging result on the synthesized netlist with the kit's cell models |
 | `make gl-reset` | the synthesized netlist started from unknown values, with every control output known after reset |
 
-`make accuracy`, `make synth`, `make pnr`, `make equiv` and the gate-level
-targets run outside `make check`. Every tool that is not an open one is
-called from `tools/`, whose `README.rst` names the tool and version of each
-step.
+The accuracy targets, `make synth`, `make pnr`, `make equiv` and the
+gate-level targets run outside `make check`. Every tool that is not an open
+one is called from `tools/`, whose `README.rst` names the tool and version
+of each step.
 
 ## Measured results
 
@@ -112,6 +114,8 @@ accumulator) unless a size is given.
 | Target | Requirement | Measured | Make target (run) |
 |---|---|---|---|
 | RMS range error, 1,000 exchanges, 10 dB per-sample SNR, 64 accumulated symbols, ±20 ppm, first path 6 dB below an echo 2 ns later | ≤ 5 cm | 1.10 cm | `make accuracy` |
+| `sfu_aoa` (N = 1,024, W = 32) RMS angle error after calibration, 1,000 frames, line of sight, 10 dB per-sample SNR, 64 or more summed periods, ±20 ppm, azimuth within ±60°, DC removal on | ≤ 2° | 0.051° RMS, worst 0.291°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa` |
+| `sfu_aoa` angle error, the same frames with the first path 6 dB below a reflection 2 ns later and 40° away | reported | 0.267° RMS, worst 1.359°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa-two-path` |
 | Correlation engine, end of accumulation to last CIR write | ≤ 1,600 cycles | 1,420 cycles | `make test` (`fft_unit_1024`) |
 | CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 64 to 1,024, clipped accumulations included | ≥ 45 dB SQNR | ≥ 61.8 dB | `make test` (`fft_unit_*`, `fft_channel_*`) |
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
@@ -124,6 +128,15 @@ accumulator) unless a size is given.
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +259.8 ps and hold +32.0 ps, BC setup +715.0 ps and hold +3.3 ps, no unrouted net, no router DRC | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved, with the 37 macros compared at their pins | `make pnr` |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist | `make gl-exchange`, `make gl-reset` |
+
+Each angle run first calibrates the block on 16 line-of-sight frames at
+0° with the run's chain phase, and its frames then use the offset that the
+calibration wrote, which was within 13 units (0.07° of phase) of the chain
+phase in every run. The clock offset is drawn per frame, uniform over
+±20 ppm with each limit one time in twenty. A preamble of 70 symbols gave
+66 or 67 summed periods. DC removal is on at its reset shift of 10, with
+ADC offsets of 3 LSB. The two-path runs calibrate on the line of sight as
+well.
 
 `make synth` gives 285,456 cells, 68,879 of them registers, and
 55,766 µm², with 37 macros (36 register files for the accumulator, the FFT
