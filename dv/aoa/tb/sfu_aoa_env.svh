@@ -34,7 +34,6 @@ class sfu_aoa_env;
   // The push monitor clears IRQ_STATUS after every push it sees, so each push gives its
   // own rising edge of irq.
   bit irq_service;
-  longint irq_cycles[$];
   bit [3:0] irq_seen;
 
   function new(virtual clk_rst_if vclk, virtual apb_if vapb, virtual adc_if vadc_a,
@@ -328,6 +327,7 @@ class sfu_aoa_env;
   // Schedules the frame with its first chip about lead_cycles from now and fills in the
   // truth of its line-of-sight path.
   function sfu_aoa_expect schedule(sfu_aoa_frame_item frame, string what, int status_mask);
+    sfu_aoa_expect item;
     real start_phys;
     longint marker_remote;
     int lead;
@@ -335,11 +335,15 @@ class sfu_aoa_env;
     // With DC removal on, the model's bounds need 16 * 2^k cycles of samples before a frame.
     lead = frame.lead_cycles;
     if (dc_shift > 0 && lead < (16 << dc_shift) + 200) lead = (16 << dc_shift) + 200;
+
     // the first chip leaves when the remote clock reads its time at start_phys, so frames
     // of one geometry start at one sub-sample phase whatever their clock offset
     start_phys = real'(vclk.cycle + lead) * 128.0;
+    if (frame.start_phys > start_phys) start_phys = frame.start_phys;
     marker_remote = wrap40(sfu_model_remote_time(longint'(start_phys)) + frame.preamble * fft_n * 64);
-    return schedule_marker(frame, marker_remote, what, status_mask);
+    item = schedule_marker(frame, marker_remote, what, status_mask);
+    item.start_phys = start_phys;
+    return item;
   endfunction
 
   // the frame whose marker leaves the remote at marker_remote, in remote time
@@ -388,7 +392,6 @@ class sfu_aoa_env;
       if (was_high) continue;
       was_high = 1;
       cycle = vclk.cb.cycle;
-      irq_cycles.push_back(cycle);
       if (!irq_service) continue;
       scoreboard.irq_pending = 1;
       read_reg(AOA_IRQ_STATUS, status);

@@ -28,8 +28,6 @@ class sfu_aoa_scoreboard;
   // may or may not pass detection; 0 allows none.
   int loose_mask;
 
-  // time of the last push, kept or dropped, from which the next frame's DC estimate runs
-  longint last_push_time;
 
   // calibration as the model runs it; with DC removal on, the widest raw-phase bound of
   // the frames it counted
@@ -63,7 +61,6 @@ class sfu_aoa_scoreboard;
     offset = 0;
     cal_running = 0;
     loose_mask = 0;
-    last_push_time = -1;
   endfunction
 
   function sfu_aoa_expect loose_item();
@@ -129,8 +126,6 @@ class sfu_aoa_scoreboard;
              item.what);
     item.push_cycle = irq_cycle;
     item.push_time = push_time;
-    item.prior_push_time = last_push_time;
-    last_push_time = push_time;
     item.dropped = dropped;
     item.tag = next_tag;
     next_tag++;
@@ -211,8 +206,8 @@ class sfu_aoa_scoreboard;
     int code;
     sfu_aoa_entry want;
 
-    // the DC estimate runs again from the push before this frame
-    if (item.prior_push_time >= 0) sfu_aoa_ref_set_push_time(item.prior_push_time);
+    // the DC estimate runs again from this frame's push, for the frames after it
+    if (item.push_time >= 0) sfu_aoa_ref_set_push_time(item.push_time);
     sfu_aoa_ref_set_offset(item.offset);
     code = sfu_aoa_ref_frame(entry.base_time(), entry.periods(), entry.drift(), entry.slip_start());
     if (code != AOA_REF_DONE) begin
@@ -375,14 +370,21 @@ class sfu_aoa_scoreboard;
         print_profile(entry.tap());
       end
 
-      // b_0 = A - 3W/4 + jN puts the strongest path 3W/4 into the window, give or take
-      // rounding A to a sample, the slips' half sample, and the drift before the slips start
-      // (s_e periods, and up to two symbols from detection to period 0).
+      // A lies on the chip grid, so a single path arrives 0 to 3 samples after it and sits
+      // 3W/4 to 3W/4 + 3 into the window, give or take the pulse's rounding to a sample
+      // (0.75), the slips' half sample and the drift before the slips start (s_e periods,
+      // and up to two symbols from detection to period 0). Its tap lies between 3W/4 - 1
+      // and 3W/4 + 4.
       placement = expected_tap - 0.75 * window;
-      placement_bound = 1.25 + (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
-      if (item.check_placement && item.single_path && $abs(placement) > placement_bound)
-        error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f allowed",
-                        item.what, placement, 3 * window / 4, placement_bound));
+      placement_bound = (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
+      if (item.check_placement && item.single_path &&
+          (placement < -1.25 - placement_bound || placement > 4.25 + placement_bound))
+        error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f to %0.2f allowed",
+                        item.what, placement, 3 * window / 4, -1.25 - placement_bound,
+                        4.25 + placement_bound));
+      if (item.single_path && (entry.tap() < 3 * window / 4 - 1 || entry.tap() > 3 * window / 4 + 4))
+        error($sformatf("%s: first-path tap %0d outside 3W/4 - 1 to 3W/4 + 4", item.what,
+                        entry.tap()));
     end
 
     // drift against the clock offset
@@ -394,6 +396,11 @@ class sfu_aoa_scoreboard;
 
     // saturated sums bend the phase, which the model checks exactly
     if (!item.check_angle || entry.status() == AOA_SATURATED) return;
+    if (!dithered(item)) begin
+      $display("%s: channel noise under the ADC's step, angle compared with the model only",
+               item.what);
+      return;
+    end
     if (item.single_path && entry.has_angle()) check_angle(item, entry);
     else if (entry.has_angle()) report_angle(item, entry);
   endfunction
@@ -421,34 +428,42 @@ class sfu_aoa_scoreboard;
              item.angle_error_units * 180.0 / 32768.0, entry.tap(), item.tap_error);
   endfunction
 
-  // Per-symbol SNR of the leading-edge tap against a noise power per sample. The first
-  // path's sampled pulse keeps at least 9 % of its peak energy there, averaged over the
-  // sub-sample phases that the drift sweeps, and the carrier turns by up to 0.84 rad in a
-  // symbol at 20 ppm, which costs up to 10 % more.
-  function real tap_snr(sfu_aoa_expect item, real noise);
+  // Per-symbol SNR of the leading-edge tap. The first path's sampled pulse keeps at least
+  // 9 % of its peak energy there, averaged over the sub-sample phases that the drift
+  // sweeps, and the carrier turns by up to 0.84 rad in a symbol at 20 ppm, which costs up
+  // to 10 % more. ADC rounding adds 1/6 LSB^2 of noise per complex sample.
+  function real tap_snr(sfu_aoa_expect item);
+    real noise;
+    noise = channel_noise(item) + 1.0 / 6.0;
     return fft_n * (item.signal_power / noise) * 0.09 / 0.951 * 0.9;
   endfunction
 
-  // Standard deviation of the phase of P in rad. Channel noise averages over the S periods,
-  // with the noise-by-noise term. ADC rounding (1/6 LSB^2 per complex sample) repeats with
-  // the code while the channel stands still, so its share is taken as not averaging.
+  function real channel_noise(sfu_aoa_expect item);
+    return item.signal_power / (10.0 ** (item.snr_db / 10.0));
+  endfunction
+
+  // Rounding behaves as noise, averaging over the periods, only while the channel noise
+  // dithers the ADC: 0.5 LSB rms per component or more. Below that its error repeats with
+  // the code and can reach 0.02 rad, so such frames are compared with the model alone.
+  function bit dithered(sfu_aoa_expect item);
+    return channel_noise(item) / 2.0 >= 0.25;
+  endfunction
+
+  // Standard deviation of the phase of P in rad over S periods, with the noise-by-noise
+  // term.
   function real phase_sigma(sfu_aoa_expect item, int periods);
     real gamma;
-    real gamma_rounding;
-    gamma = tap_snr(item, item.signal_power / (10.0 ** (item.snr_db / 10.0)));
-    gamma_rounding = tap_snr(item, 1.0 / 6.0);
-    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)) + 1.0 / gamma_rounding);
+    gamma = tap_snr(item);
+    return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)));
   endfunction
 
   // The carrier estimate works on the strongest chip phase, which keeps 42 % of the pulse's
   // peak energy, over K symbol pairs; adjacent pairs share noise, hence the factor 2.
   function real drift_tolerance(sfu_aoa_expect item);
-    real rho;
     real noise;
     real gamma;
     real sigma_rad;
-    rho = 10.0 ** (item.snr_db / 10.0);
-    noise = item.signal_power / rho + 1.0 / 6.0;
+    noise = channel_noise(item) + 1.0 / 6.0;
     gamma = fft_n * (item.signal_power / noise) * 0.42 / 0.951;
     sigma_rad = $sqrt(2.0 / (item.estimate_symbols * gamma));
     return 6.0 * sigma_rad / (2.0 * 3.14159265358979) / 6.5 * 16777216.0 + 64.0;
@@ -494,7 +509,10 @@ class sfu_aoa_scoreboard;
       angle_high = swap;
     end
     item.angle_error_units = entry.angle() - theta_true;
-    if ($abs(item.angle_error_units) > max_angle_error)
+
+    // the worst error counts frames whose OFFSET removes the chain phase
+    if ($abs(psi_true - 32768.0 * $sin(item.angle_rad)) < 2.0 && entry.status() == AOA_OK &&
+        $abs(item.angle_error_units) > max_angle_error)
       max_angle_error = $abs(item.angle_error_units);
     $display("%s: angle %0.2f deg (true %0.2f, table %0.2f to %0.2f), error %0.3f deg, psi error %0.1f of %0.1f units, S=%0d",
              item.what, entry.angle() * 180.0 / 32768.0, theta_true * 180.0 / 32768.0,
