@@ -84,6 +84,13 @@ A test is chosen with ``+TEST=<name>``, and ``tb_aoa`` takes the parameters
 
    python3 dv/scripts/regress.py --group aoa --jobs 2
 
+The accuracy runs are the groups ``accuracy_aoa`` and
+``accuracy_aoa_two_path``. ``make accuracy-aoa`` runs the first and pools
+its ten runs of 100 frames with ``dv/scripts/accuracy_aoa.py``, which fails
+unless every run passed and the pool holds exactly 1,000 angles with an RMS
+error of at most 2 degrees. ``make accuracy-aoa-two-path`` reports the second
+without a target.
+
 ``+DC_SHIFT=k`` turns DC removal on, and ``+ADC_DC=x`` gives both ADCs an
 offset of x LSB. ``aoa_system`` has a top of its own, ``tb_aoa_system``, and
 the file list ``dv/aoa/system.f``, which holds ``rtl/sfu.f`` and the files of
@@ -157,6 +164,17 @@ Tests
        into both, both tags loaded alike: every angle paired with the RX
        result of its tag, its path time within 3 samples of T_rx plus the RX
        antenna delay.
+   * - ``aoa_accuracy``
+     - The block's calibration over 16 line-of-sight frames at 0 degrees
+       with the run's chain phase (``OFFSET`` against the model and the
+       chain phase, and the calibrated phase of one more frame there), then
+       ``+FRAMES`` frames at 10 dB with a 70-symbol preamble, a clock offset
+       drawn over ±20 ppm and an angle drawn over ±60 degrees. Each angle is
+       compared with the channel's true angle. ``+TWO_PATH`` puts the first
+       path 6 dB below a reflection 2 ns later and 40 degrees away. A frame
+       without status ``OK`` (on the two-path channel, without an angle), a
+       missing entry or a drop is an error. The run prints its sum of
+       squares, worst error and counts.
 
 Cover points
 ------------
