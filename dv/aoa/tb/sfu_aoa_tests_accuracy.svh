@@ -21,6 +21,9 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
   int chain_phase_deg;
   int chain_gain_tenths_db;
 
+  // frames drawn ahead, calibration first
+  sfu_aoa_frame_item draws[$];
+
   // figures
   int counted;
   int not_ok;
@@ -61,6 +64,12 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
     sum_square = 0.0;
     worst = 0.0;
     worst_what = "none";
+
+    // Every frame is drawn up front, because the APB driver draws from the same generator
+    // and its number of polls follows the block's latency.
+    for (int i = 0; i <= cal_frames; i++) draws.push_back(draw_frame(cal_degrees * 10, 0));
+    for (int i = 0; i < frames; i++)
+      draws.push_back(draw_frame(int'($urandom_range(0, 1200)) - 600, two_path));
 
     env.setup_anchor();
     calibrate();
@@ -124,7 +133,7 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
     env.set_offset(0);
     env.cal_start(expected, cal_frames);
     for (int i = 0; i < cal_frames; i++) begin
-      frame = draw_frame(cal_degrees * 10, 0);
+      frame = draws.pop_front();
       receive(frame, $sformatf("calibration %0d: %s", i, frame.sprint()), 1 << AOA_OK, item,
               ANGLE_ONLY);
     end
@@ -152,7 +161,7 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
 
     // The next frame at the same angle must give the expected phase. Its own noise adds to
     // the offset's, so the bound is the frame's phase bound on top of the offset's.
-    frame = draw_frame(cal_degrees * 10, 0);
+    frame = draws.pop_front();
     receive(frame, $sformatf("after the calibration: %s", frame.sprint()), 1 << AOA_OK, item,
               ANGLE_ONLY);
     if (item.entry == null) begin
@@ -175,7 +184,7 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
     string what;
     int statuses;
     real error_deg;
-    frame = draw_frame(int'($urandom_range(0, 1200)) - 600, two_path);
+    frame = draws.pop_front();
     if (frame.clock_code == 0 || frame.clock_code == 400) extremes++;
     what = $sformatf("%s %0d: %s", two_path ? "two paths" : "line of sight", index,
                      frame.sprint());
