@@ -114,8 +114,8 @@ accumulator) unless a size is given.
 | Target | Requirement | Measured | Make target (run) |
 |---|---|---|---|
 | RMS range error, 1,000 exchanges, 10 dB per-sample SNR, 64 accumulated symbols, ±20 ppm, first path 6 dB below an echo 2 ns later | ≤ 5 cm | 1.10 cm | `make accuracy` |
-| `sfu_aoa` (N = 1,024, W = 32) RMS angle error after calibration, 1,000 frames, line of sight, 10 dB per-sample SNR, 64 or more summed periods, ±20 ppm, azimuth within ±60°, DC removal on | ≤ 2° | 0.051° RMS, worst 0.291°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa` |
-| `sfu_aoa` angle error, the same frames with the first path 6 dB below a reflection 2 ns later and 40° away | reported | 0.267° RMS, worst 1.359°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa-two-path` |
+| `sfu_aoa` (N = 1,024, W = 32) RMS angle error after calibration, 1,000 frames, line of sight, 10 dB per-sample SNR, 64 or more summed periods, ±20 ppm, azimuth within ±60°, DC removal on | ≤ 2° | 0.049° RMS, worst 0.213°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa` |
+| `sfu_aoa` angle error, the same frames with the first path 6 dB below a reflection 2 ns later and 40° away | reported | 0.291° RMS, worst 1.191°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa-two-path` |
 | Correlation engine, end of accumulation to last CIR write | ≤ 1,600 cycles | 1,420 cycles | `make test` (`fft_unit_1024`) |
 | CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 64 to 1,024, clipped accumulations included | ≥ 45 dB SQNR | ≥ 61.8 dB | `make test` (`fft_unit_*`, `fft_channel_*`) |
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
@@ -131,7 +131,7 @@ accumulator) unless a size is given.
 
 Each angle run first calibrates the block on 16 line-of-sight frames at
 0° with the run's chain phase, and its frames then use the offset that the
-calibration wrote, which was within 13 units (0.07° of phase) of the chain
+calibration wrote, which was within 12 units (0.07° of phase) of the chain
 phase in every run. The clock offset is drawn per frame, uniform over
 ±20 ppm with each limit one time in twenty. A preamble of 70 symbols gave
 66 or 67 summed periods. DC removal is on at its reset shift of 10, with
