@@ -15,6 +15,10 @@ without reset start at zero in both copies. Both kinds are proved unbounded
 by property-directed reachability, the miter after a faster try by register
 correspondence. Parameter sets are read from <id>.params, one line each,
 and a word +define+NAME sets a macro.
+
+A property can also be proved in the unit around the mutated module, named
+by <id>.module, when only that unit hides the fault. Signals listed in
+<id>.cut are driven by free values, which only adds behaviour.
 """
 
 import argparse
@@ -56,7 +60,9 @@ def other_files(row):
     files = unit_files("common") + (unit_files(unit) if unit != "common" else [])
     files += [os.path.join("rtl/common/macro_models", f)
               for f in sorted(os.listdir("rtl/common/macro_models"))]
-    return [os.path.abspath(f) for f in files if os.path.abspath(f) != os.path.abspath(row["file"])]
+    # The block's own list repeats the common modules it uses.
+    files = list(dict.fromkeys(os.path.abspath(f) for f in files))
+    return [f for f in files if f != os.path.abspath(row["file"])]
 
 
 def set_parameters(body, words, row):
@@ -79,22 +85,36 @@ def parameter_sets(here, row):
 
 
 def property_runs(row, root, here, include):
-    text = open(row["file"]).read()
+    # A fault that the unit around its module hides is proved in that unit,
+    # whose file <id>.module names.
+    path = os.path.join(here, f"{row['id']}.module")
+    source = open(path).read().strip() if os.path.exists(path) else row["file"]
+    text = open(source).read()
     module = re.search(r"^module\s+(\w+)", text, re.M).group(1)
     prop = open(os.path.join(here, f"{row['id']}.sv")).read()
     end = text.rindex("endmodule")
-    files = other_files(row)
+    files = [f for f in other_files(row) if f != os.path.abspath(source)]
+    if source != row["file"]:
+        files.append(os.path.abspath(row["file"]))
+    # cut points
+    path = os.path.join(here, f"{row['id']}.cut")
+    names = open(path).read().split() if os.path.exists(path) else []
+    cuts = "".join(["\nflatten"] + [f"\nselect -assert-count 1 w:{name}\ncutpoint w:{name}"
+                                    for name in names]) if names else ""
     sets = parameter_sets(here, row)
     folders = []
     for number, words in enumerate(sets):
         folder = root if len(sets) == 1 else os.path.join(root, f"set{number}")
         os.makedirs(folder, exist_ok=True)
-        checked = os.path.join(folder, os.path.basename(row["file"]))
+        checked = os.path.join(folder, os.path.basename(source))
         with open(checked, "w") as handle:
             handle.write(set_parameters(text[:end] + prop + "\n" + text[end:], words, row))
-        write_sby(folder, f"read -formal -I{include} " +
+        # A property in the enclosing unit names signals inside its
+        # submodules, which only the slang front end resolves.
+        reader = f"read_slang --top {module}" if source != row["file"] else "read -formal"
+        write_sby(folder, f"{reader} -I{include} " +
                   " ".join(os.path.basename(f) for f in files) +
-                  f" {os.path.basename(checked)}\nprep -top {module}", files + [checked])
+                  f" {os.path.basename(checked)}\nprep -top {module}" + cuts, files + [checked])
         folders.append(folder)
     return folders
 
@@ -126,8 +146,18 @@ endmodule
 """)
 
     sets = parameter_sets(here, row)
-    files = [f for f in other_files(row)
-             if not re.search(rf"^\s*{module}\b", open(f).read(), re.M)]
+    # Files that instantiate the module, or a module that does, would miss it
+    # once it is renamed, so they are left out.
+    files = other_files(row)
+    parents = [module]
+    while True:
+        dropped = [f for f in files
+                   if any(re.search(rf"^\s*{name}\b", open(f).read(), re.M) for name in parents)]
+        if not dropped:
+            break
+        files = [f for f in files if f not in dropped]
+        parents += [name for f in dropped
+                    for name in re.findall(r"^module\s+(\w+)", open(f).read(), re.M)]
     folders = []
     for number, words in enumerate(sets):
         folder = os.path.join(root, f"set{number}")
