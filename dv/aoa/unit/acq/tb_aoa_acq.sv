@@ -429,6 +429,26 @@ module tb_aoa_acq;
     settle_receiver();
   endtask
 
+  // A drift of exactly 2^16 N/256 puts the residual on -2^23 at the
+  // 2^23/d-th boundary after s_e, where the rule slips one boundary later.
+  // The estimate from a noisy carrier never lands on such a value, so we
+  // force it at the unit's input and run the frame at the matching 15.26 ppm.
+  task automatic drift_tie(string name);
+    longint tie;
+    int tie_boundary;
+    tie = (64'd1 << 16) * FFT_N / 256;
+    force dut.aoa_acq_drift_estimate = tie[ACQ_DRIFT_W-1:0];
+    run_frame(name, 1.0e6 / 65536.0, 1, 160, 1, AOA_ST_OK);
+    release dut.aoa_acq_drift_estimate;
+    tie_boundary = monitor.end_view.slip_start + int'((64'd1 << 23) / tie);
+    if (monitor.end_view.drift != tie) begin
+      fail($sformatf("%s: drift %0d, forced %0d", name, monitor.end_view.drift, tie));
+    end
+    if (taps.slips.size() <= tie_boundary) begin
+      fail($sformatf("%s: %0d boundaries, the tie is at %0d", name, taps.slips.size(), tie_boundary));
+    end
+  endtask
+
   // A search stopped before detection, or a frame cut during its detection
   // symbols, ends nothing.
   task automatic stopped_search(string name);
@@ -533,6 +553,7 @@ module tb_aoa_acq;
       run_frame("frac_c0_still", 0.0, 1, 64, 1, AOA_ST_OK, 8'hC0);
       // the tap unit closing later than the decision
       run_frame("slow_close", 20.0, 2, 64, 1, AOA_ST_OK, 8'h80, 1, -1, 0, 40);
+      drift_tie("drift_tie");
       begin
         real saved_noise;
         saved_noise = front_end.noise;
