@@ -10,10 +10,12 @@ class sfu_aoa_expect;
   bit truth;
   bit check_path;
   bit check_angle;
+  bit check_placement;
   bit single_path;
   real snr_db;
   real ppm;
   int preamble;
+  real second_delay_samples;
   real arrival_sys;
   real marker_end_phys;
   real angle_rad;
@@ -22,6 +24,9 @@ class sfu_aoa_expect;
 
   // symbols a back-to-back frame may lose while the previous result is computed
   int lost_symbols;
+
+  // phys time at which the remote clock read the first chip's launch
+  real start_phys;
 
   // settings in force for the frame
   int det_symbols;
@@ -46,6 +51,7 @@ class sfu_aoa_expect;
     truth = 0;
     check_path = 1;
     check_angle = 1;
+    check_placement = 0;
     single_path = 1;
     lost_symbols = 0;
     push_cycle = -1;

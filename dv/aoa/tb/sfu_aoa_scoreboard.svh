@@ -31,8 +31,10 @@ class sfu_aoa_scoreboard;
   // time of the last push, kept or dropped, from which the next frame's DC estimate runs
   longint last_push_time;
 
-  // calibration as the model runs it
+  // calibration as the model runs it; with DC removal on, the widest raw-phase bound of
+  // the frames it counted
   bit cal_running;
+  int cal_slack;
 
   // worst figures of the run
   int max_latency;
@@ -67,6 +69,7 @@ class sfu_aoa_scoreboard;
   function sfu_aoa_expect loose_item();
     sfu_aoa_expect item;
     item = new("entry of an undetermined frame", loose_mask);
+    item.offset = offset;
     return item;
   endfunction
 
@@ -90,6 +93,19 @@ class sfu_aoa_scoreboard;
   // entries removed by a FIFO flush
   function void flushed();
     while (awaiting_pop.size() > 0) done.push_back(awaiting_pop.pop_front());
+  endfunction
+
+  // a flush that kept the entry pushed in its own cycle
+  function void flushed_except(sfu_aoa_expect kept);
+    sfu_aoa_expect item;
+    while (awaiting_pop.size() > 0) begin
+      item = awaiting_pop.pop_front();
+      if (item == kept) begin
+        awaiting_pop.push_front(item);
+        return;
+      end
+      done.push_back(item);
+    end
   endfunction
 
   // frames that never reach the FIFO, such as those cut by a flush or a reset
@@ -195,8 +211,9 @@ class sfu_aoa_scoreboard;
     int code;
     sfu_aoa_entry want;
 
-    // the DC estimate runs again from the push before this frame
-    if (item.prior_push_time >= 0) sfu_aoa_ref_set_push_time(item.prior_push_time);
+    // the DC estimate runs again from this frame's push, for the frames after it
+    if (item.push_time >= 0) sfu_aoa_ref_set_push_time(item.push_time);
+    sfu_aoa_ref_set_offset(item.offset);
     code = sfu_aoa_ref_frame(entry.base_time(), entry.periods(), entry.drift(), entry.slip_start());
     if (code != AOA_REF_DONE) begin
       error($sformatf("%s: the model could not compute the frame (code %0d): %s", item.what, code,
@@ -239,6 +256,7 @@ class sfu_aoa_scoreboard;
     value[AOA_REF_F_ENERGY] = entry.energy();
     value[AOA_REF_F_FLOOR] = entry.noise_floor();
     bad = "";
+    if (cal_running) cal_bounds();
     for (int f = AOA_REF_F_ANGLE; f <= AOA_REF_F_FLOOR; f++) begin
       low  = sfu_aoa_ref_field_min(f);
       high = sfu_aoa_ref_field_max(f);
@@ -255,6 +273,30 @@ class sfu_aoa_scoreboard;
     if (bad != "")
       error($sformatf("%s: with DC removal on,%s\n  got  %s\n  nominal %s", item.what, bad,
                       entry.sprint(), want.sprint()));
+  endfunction
+
+  // The sequence's phase lies within the hull of its frames' raw-phase bounds, unwrapped
+  // around the first frame's nominal phase; cal_slack is the hull's width.
+  int cal_reference;
+  int cal_low;
+  int cal_high;
+
+  function void cal_bounds();
+    int nominal;
+    int low;
+    int high;
+    nominal = int'(sfu_aoa_ref_field(AOA_REF_F_RAW_PHASE));
+    if (cal_slack < 0) begin
+      cal_reference = nominal;
+      cal_low = 0;
+      cal_high = 0;
+    end
+    low = int'($signed(16'(sfu_aoa_ref_field_min(AOA_REF_F_RAW_PHASE) - cal_reference)));
+    high = low + int'((sfu_aoa_ref_field_max(AOA_REF_F_RAW_PHASE) -
+                       sfu_aoa_ref_field_min(AOA_REF_F_RAW_PHASE)) & 16'hFFFF);
+    if (low < cal_low) cal_low = low;
+    if (high > cal_high) cal_high = high;
+    cal_slack = cal_high - cal_low;
   endfunction
 
   // value on the 16-bit circle, within the arc from low to high that holds nominal
@@ -286,6 +328,9 @@ class sfu_aoa_scoreboard;
     int high;
     real path_error;
     real path_bound;
+    real smear;
+    real placement;
+    real placement_bound;
     real expected_tap;
     real ideal_drift;
     real drift_bound;
@@ -309,16 +354,42 @@ class sfu_aoa_scoreboard;
       path_error = real'(sdiff40(entry.path_time(), longint'(item.arrival_sys))) -
           (item.arrival_sys - real'(longint'(item.arrival_sys)));
       path_error = path_error / 64.0;
-      path_bound = item.single_path ? 2.0 : 4.0;
+      // with two paths the leading edge may be the later one
+      path_bound = 2.0 + item.second_delay_samples;
       if (path_error > path_bound || path_error < -path_bound)
         error($sformatf("%s: path time %0.2f samples from the marker's arrival, %0.0f allowed",
                         item.what, path_error, path_bound));
       expected_tap = sfu_aoa_ref_expected_tap(item.arrival_sys, entry.base_time(),
                                               entry.periods(), entry.drift(), entry.slip_start());
       item.tap_error = entry.tap() - expected_tap;
-      if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0))
+      $display("%s: tap %0d, the path at %0.2f (%0.1f ppm), path time %0.2f samples off", item.what,
+               entry.tap(), expected_tap, item.ppm, path_error);
+
+      // The leading edge lies within a sample of a still path. A drifting path sweeps up to
+      // half a sample either side of its tap between slips, which smears E by as much.
+      smear = $abs(real'(entry.drift())) * entry.periods() / 16777216.0;
+      if (smear > 0.5) smear = 0.5;
+      if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0 - smear)) begin
         error($sformatf("%s: first-path tap %0d, the path lies at %0.2f", item.what, entry.tap(),
                         expected_tap));
+        print_profile(entry.tap());
+      end
+
+      // A lies on the chip grid, so a single path arrives 0 to 3 samples after it and sits
+      // 3W/4 to 3W/4 + 3 into the window, give or take the pulse's rounding to a sample
+      // (0.75), the slips' half sample and the drift before the slips start (s_e periods,
+      // and up to two symbols from detection to period 0). Its tap lies between 3W/4 - 1
+      // and 3W/4 + 4.
+      placement = expected_tap - 0.75 * window;
+      placement_bound = (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
+      if (item.check_placement && item.single_path &&
+          (placement < -1.25 - placement_bound || placement > 4.25 + placement_bound))
+        error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f to %0.2f allowed",
+                        item.what, placement, 3 * window / 4, -1.25 - placement_bound,
+                        4.25 + placement_bound));
+      if (item.single_path && (entry.tap() < 3 * window / 4 - 1 || entry.tap() > 3 * window / 4 + 4))
+        error($sformatf("%s: first-path tap %0d outside 3W/4 - 1 to 3W/4 + 4", item.what,
+                        entry.tap()));
     end
 
     // drift against the clock offset
@@ -328,9 +399,28 @@ class sfu_aoa_scoreboard;
       error($sformatf("%s: drift %0d, ideal %0.0f, bound %0.0f", item.what, entry.drift(),
                       ideal_drift, drift_bound));
 
-    if (!item.check_angle) return;
+    // saturated sums bend the phase, which the model checks exactly
+    if (!item.check_angle || entry.status() == AOA_SATURATED) return;
+    if (!dithered(item)) begin
+      $display("%s: channel noise under the ADC's step, angle compared with the model only",
+               item.what);
+      return;
+    end
     if (item.single_path && entry.has_angle()) check_angle(item, entry);
     else if (entry.has_angle()) report_angle(item, entry);
+  endfunction
+
+  // E = E_A + E_B around a tap, from the model's sums of the frame computed last
+  function void print_profile(int tap);
+    string text;
+    longint energy;
+    text = "";
+    for (int k = tap - 3; k <= tap + 4; k++) begin
+      if (k < 0 || k >= window) continue;
+      energy = sfu_aoa_ref_sum(AOA_REF_SUM_E_A, k) + sfu_aoa_ref_sum(AOA_REF_SUM_E_B, k);
+      text = {text, $sformatf(" E(%0d)=%0d", k, energy)};
+    end
+    $display("  profile:%s, threshold %0d", text, sfu_aoa_ref_field(AOA_REF_F_THRESHOLD));
   endfunction
 
   // two paths: the errors are reported, not bounded
@@ -345,17 +435,27 @@ class sfu_aoa_scoreboard;
 
   // Per-symbol SNR of the leading-edge tap. The first path's sampled pulse keeps at least
   // 9 % of its peak energy there, averaged over the sub-sample phases that the drift
-  // sweeps, and the carrier turns by up to 0.84 rad in a symbol at 20 ppm, which costs
-  // up to 10 % more. ADC rounding adds 1/6 LSB^2 of noise per complex sample.
+  // sweeps, and the carrier turns by up to 0.84 rad in a symbol at 20 ppm, which costs up
+  // to 10 % more. ADC rounding adds 1/6 LSB^2 of noise per complex sample.
   function real tap_snr(sfu_aoa_expect item);
-    real rho;
     real noise;
-    rho = 10.0 ** (item.snr_db / 10.0);
-    noise = item.signal_power / rho + 1.0 / 6.0;
+    noise = channel_noise(item) + 1.0 / 6.0;
     return fft_n * (item.signal_power / noise) * 0.09 / 0.951 * 0.9;
   endfunction
 
-  // Variance of the phase of P in rad^2 over S periods, with the noise-by-noise term.
+  function real channel_noise(sfu_aoa_expect item);
+    return item.signal_power / (10.0 ** (item.snr_db / 10.0));
+  endfunction
+
+  // Rounding behaves as noise, averaging over the periods, only while the channel noise
+  // dithers the ADC: 0.5 LSB rms per component or more. Below that its error repeats with
+  // the code and can reach 0.02 rad, so such frames are compared with the model alone.
+  function bit dithered(sfu_aoa_expect item);
+    return channel_noise(item) / 2.0 >= 0.25;
+  endfunction
+
+  // Standard deviation of the phase of P in rad over S periods, with the noise-by-noise
+  // term.
   function real phase_sigma(sfu_aoa_expect item, int periods);
     real gamma;
     gamma = tap_snr(item);
@@ -365,12 +465,10 @@ class sfu_aoa_scoreboard;
   // The carrier estimate works on the strongest chip phase, which keeps 42 % of the pulse's
   // peak energy, over K symbol pairs; adjacent pairs share noise, hence the factor 2.
   function real drift_tolerance(sfu_aoa_expect item);
-    real rho;
     real noise;
     real gamma;
     real sigma_rad;
-    rho = 10.0 ** (item.snr_db / 10.0);
-    noise = item.signal_power / rho + 1.0 / 6.0;
+    noise = channel_noise(item) + 1.0 / 6.0;
     gamma = fft_n * (item.signal_power / noise) * 0.42 / 0.951;
     sigma_rad = $sqrt(2.0 / (item.estimate_symbols * gamma));
     return 6.0 * sigma_rad / (2.0 * 3.14159265358979) / 6.5 * 16777216.0 + 64.0;
