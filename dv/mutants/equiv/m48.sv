@@ -7,7 +7,9 @@
   //
   // The product unit gives one aoa_xprod_done a frame, and the next frame's
   // done comes after that frame's period 0, which cannot start before the
-  // push or abort. That leaves at least a symbol, 128 cycles at N = 256.
+  // push or abort. That leaves at least a symbol, 128 cycles at N = 256. A
+  // done can meet a receive-path reset or the aborted end that follows it,
+  // and the unit ignores a done in an abort cycle.
 
   reg first = 1'b1;
   always @(posedge clk) first <= 1'b0;
@@ -21,7 +23,7 @@
     else if (settled != 7'd127) settled <= settled + 7'd1;
   end
 
-  always @* if (rst_n && aoa_xprod_done) assume (!angle_active && settled == 7'd127);
+  always @* if (rst_n && aoa_xprod_done && !angle_abort) assume (!angle_active && settled == 7'd127);
 
   // the frame's path computation, from angle_norm_valid_s3, and its age
   reg live;
