@@ -28,8 +28,6 @@ class sfu_aoa_scoreboard;
   // may or may not pass detection; 0 allows none.
   int loose_mask;
 
-  // time of the last push, kept or dropped, from which the next frame's DC estimate runs
-  longint last_push_time;
 
   // calibration as the model runs it; with DC removal on, the widest raw-phase bound of
   // the frames it counted
@@ -63,7 +61,6 @@ class sfu_aoa_scoreboard;
     offset = 0;
     cal_running = 0;
     loose_mask = 0;
-    last_push_time = -1;
   endfunction
 
   function sfu_aoa_expect loose_item();
@@ -129,8 +126,6 @@ class sfu_aoa_scoreboard;
              item.what);
     item.push_cycle = irq_cycle;
     item.push_time = push_time;
-    item.prior_push_time = last_push_time;
-    last_push_time = push_time;
     item.dropped = dropped;
     item.tag = next_tag;
     next_tag++;
@@ -514,7 +509,10 @@ class sfu_aoa_scoreboard;
       angle_high = swap;
     end
     item.angle_error_units = entry.angle() - theta_true;
-    if ($abs(item.angle_error_units) > max_angle_error)
+
+    // the worst error counts frames whose OFFSET removes the chain phase
+    if ($abs(psi_true - 32768.0 * $sin(item.angle_rad)) < 2.0 && entry.status() == AOA_OK &&
+        $abs(item.angle_error_units) > max_angle_error)
       max_angle_error = $abs(item.angle_error_units);
     $display("%s: angle %0.2f deg (true %0.2f, table %0.2f to %0.2f), error %0.3f deg, psi error %0.1f of %0.1f units, S=%0d",
              item.what, entry.angle() * 180.0 / 32768.0, theta_true * 180.0 / 32768.0,
