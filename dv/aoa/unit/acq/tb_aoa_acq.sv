@@ -553,7 +553,6 @@ module tb_aoa_acq;
       run_frame("frac_c0_still", 0.0, 1, 64, 1, AOA_ST_OK, 8'hC0);
       // the tap unit closing later than the decision
       run_frame("slow_close", 20.0, 2, 64, 1, AOA_ST_OK, 8'h80, 1, -1, 0, 40);
-      drift_tie("drift_tie");
       begin
         real saved_noise;
         saved_noise = front_end.noise;
@@ -574,6 +573,7 @@ module tb_aoa_acq;
       block_reset("block_reset");
       run_frame("after_block_reset", 10.0, 3, 64, 1, AOA_ST_OK);
       run_frame("timeout", 0.0, 0, 1100, 0, AOA_ST_MARKER_TIMEOUT);
+      drift_tie("drift_tie");
     end
 
     errors += taps.errors + monitor.errors;
