@@ -4,7 +4,7 @@ Mutation testing
 The mutants are deliberate test bugs. Each one is a single-line fault
 planted in a copy of the RTL to show that some test notices it, and none of
 them is ever applied to the design itself. The table in
-``dv/mutants/mutants.tsv`` lists 38 of them. ``dv/mutants/draw.py`` draws
+``dv/mutants/mutants.tsv`` lists 68 of them. ``dv/mutants/draw.py`` draws
 the lines at random, half from control logic and half from the datapath,
 and gives each line the first fault operator that fits it. A unit's share
 is drawn on its own, for example four lines of the FFT engine::
@@ -16,6 +16,18 @@ and the common wrappers two (``--units common --count 2``). The wrappers
 have no testbench of their own, so each of their rows names a test that
 exercises the module, either the divider pool bench or the RAM benches of
 the front-end testbench.
+
+The angle-of-arrival block took thirty lines (m41 to m70), fifteen of each
+kind, on a seed of its own::
+
+   python3 dv/mutants/draw.py --units aoa --count 30 --seed sfu-aoa
+
+All of the block's units share ``rtl/aoa/``, so the test column was then set
+by hand from the unit that holds each line: ``aoa_angle_unit`` for the angle
+unit and its search, map and quality modules, ``aoa_cal_unit``,
+``aoa_acq_n256`` for acquisition, ``aoa_taps_slips_n256`` for the tap
+correlators, ``aoa_xprod_n256_w32`` for the cross products, ``aoa_fe_unit``
+and ``aoa_host_unit``.
 
 ``dv/mutants/run.py`` copies the tree under ``build/mutants/<id>/``, applies
 one fault and runs the test named in the table. A mutant is killed when that
@@ -43,7 +55,7 @@ test column starts with ``equivalent:`` is run as its proof in
 ``dv/mutants/equiv/`` instead of a simulation, and ``run.py`` counts it as
 proved only when the proof passes. The proofs can also be run alone::
 
-   python3 dv/mutants/equiv/equiv.py m22 m25 m27 m30 m34 m36 m37 m39 m40
+   python3 dv/mutants/equiv/equiv.py m22 m25 m27 m30 m34 m36 m37 m39 m40 m48 m50 m51 m52 m56 m63 m70
 
 No row is waived. The whole table was last run with ``make mutants`` before
 m10 was removed and m32 to m40 were drawn, and gave 26 killed and 4 proved
@@ -52,8 +64,21 @@ equivalent. The new rows were then run with::
    python3 dv/mutants/run.py --units fft fe common --jobs 3
 
 which gave 4 killed (m32, m33, m35 and m38) and 5 proved equivalent (m34,
-m36, m37, m39 and m40). Of the 38 rows, 29 were killed in their last run
-and 9 are proved equivalent.
+m36, m37, m39 and m40).
+
+The angle-of-arrival rows were first run with::
+
+   python3 dv/mutants/run.py --units aoa --jobs 3
+
+which gave 20 killed and 10 survivors (m48, m50, m51, m52, m56, m60, m62,
+m63, m64 and m70). After the tests and proofs below, the same command gave::
+
+   mutants: 23 killed, 0 survived, 0 did not build, 0 timed out, 0 lines gone, 7 of 7 proved equivalent, 0 waived
+
+The seven proofs are those of m48, m50, m51, m52, m56, m63 and m70. Of the
+68 rows, 52 were killed in their last run and 16 are proved equivalent.
+The nine older proofs were run again with the changed ``equiv.py`` and all
+pass.
 
 Mutants
 -------
@@ -335,6 +360,216 @@ Mutants
      - data
      - proved equivalent
 
+   * - m41
+     - ``rtl/aoa/sfu_aoa_angle.v:337``
+     - ``angle_norm_valid_s2 <= angle_norm_valid_s1 && !angle_abort;``
+     - ``angle_norm_valid_s2 <= angle_norm_valid_s1 || !angle_abort;``
+     - control
+     - ``aoa_angle_unit``
+
+   * - m42
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:163``
+     - ``quality_done  <= 1'b1;``
+     - ``quality_done  <= 1'b0;``
+     - control
+     - ``aoa_angle_unit``
+
+   * - m43
+     - ``rtl/aoa/sfu_aoa_taps.v:98``
+     - ``taps_offset = taps_restart ? {LOG2N{1'b0}} : taps_next_offset;``
+     - ``taps_offset = taps_restart ? {LOG2N{1'b1}} : taps_next_offset;``
+     - control
+     - ``aoa_taps_slips_n256``
+
+   * - m44
+     - ``rtl/aoa/sfu_aoa_host_fifo.v:122``
+     - ``assign aoa_host_fifo_drop = aoa_result_push & aoa_host_fifo_full & ~host_fifo_flush &``
+     - ``assign aoa_host_fifo_drop = aoa_result_push | aoa_host_fifo_full & ~host_fifo_flush &``
+     - control
+     - ``aoa_host_unit``
+
+   * - m45
+     - ``rtl/aoa/sfu_aoa_angle.v:333``
+     - ``angle_norm_valid_s2 <= 1'b0;``
+     - ``angle_norm_valid_s2 <= 1'b1;``
+     - control
+     - ``aoa_angle_unit``
+
+   * - m46
+     - ``rtl/aoa/sfu_aoa_host_apb.v:217``
+     - ``assign aoa_host_code_guard = cfg_rx_enable | aoa_acq_busy;``
+     - ``assign aoa_host_code_guard = cfg_rx_enable & aoa_acq_busy;``
+     - control
+     - ``aoa_host_unit``
+
+   * - m47
+     - ``rtl/aoa/sfu_aoa_acq_frame.v:366``
+     - ``aoa_start_armed <= 1'b1;``
+     - ``aoa_start_armed <= 1'b0;``
+     - control
+     - ``aoa_acq_n256``
+
+   * - m48
+     - ``rtl/aoa/sfu_aoa_angle_map.v:127``
+     - ``map_valid <= map_abort ? {MAP_STAGES{1'b0}} : {map_valid[MAP_STAGES-2:0], map_start};``
+     - ``map_valid <= map_abort ? {MAP_STAGES{1'b1}} : {map_valid[MAP_STAGES-2:0], map_start};``
+     - control
+     - ``aoa_angle_unit``
+
+   * - m49
+     - ``rtl/aoa/sfu_aoa_cal.v:172``
+     - ``aoa_cal_count <= aoa_cal_count + 1'b1;``
+     - ``aoa_cal_count <= aoa_cal_count + 1'b0;``
+     - control
+     - ``aoa_cal_unit``
+
+   * - m50
+     - ``rtl/aoa/sfu_aoa_xprod.v:425``
+     - ``xprod_valid_s7 <= 1'b0;``
+     - ``xprod_valid_s7 <= 1'b1;``
+     - control
+     - proved equivalent
+
+   * - m51
+     - ``rtl/aoa/sfu_aoa_fe.v:105``
+     - ``if ($signed(value) > SAMPLE_MAX) saturate = SAMPLE_MAX[SAMPLE_W-1:0];``
+     - ``if ($signed(value) >= SAMPLE_MAX) saturate = SAMPLE_MAX[SAMPLE_W-1:0];``
+     - control
+     - proved equivalent
+
+   * - m52
+     - ``rtl/aoa/sfu_aoa_angle.v:200``
+     - ``angle_active <= 1'b0;``
+     - ``angle_active <= 1'b1;``
+     - control
+     - proved equivalent
+
+   * - m53
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:154``
+     - ``quality_div_start <= 1'b1;``
+     - ``quality_div_start <= 1'b0;``
+     - control
+     - ``aoa_angle_unit``
+
+   * - m54
+     - ``rtl/aoa/sfu_aoa_angle_search.v:178``
+     - ``if (aoa_angle_rd_tap == {AOA_TAP_INDEX_W{1'b0}}) begin``
+     - ``if (aoa_angle_rd_tap != {AOA_TAP_INDEX_W{1'b0}}) begin``
+     - control
+     - ``aoa_angle_unit``
+
+   * - m55
+     - ``rtl/aoa/sfu_aoa_acq_frame.v:383``
+     - ``aoa_start_armed <= 1'b0;``
+     - ``aoa_start_armed <= 1'b1;``
+     - control
+     - ``aoa_acq_n256``
+
+   * - m56
+     - ``rtl/aoa/sfu_aoa_acq_frame.v:284``
+     - ``aoa_acq_judge_last <= 1'b0;``
+     - ``aoa_acq_judge_last <= 1'b1;``
+     - data
+     - proved equivalent
+
+   * - m57
+     - ``rtl/aoa/sfu_aoa_acq_frame.v:365``
+     - ``aoa_marker_seen <= 1'b0;``
+     - ``aoa_marker_seen <= 1'b1;``
+     - data
+     - ``aoa_acq_n256``
+
+   * - m58
+     - ``rtl/aoa/sfu_aoa_xprod.v:401``
+     - ``xprod_mul_x = xprod_wide_a_i - xprod_wide_a_q;``
+     - ``xprod_mul_x = xprod_wide_a_i + xprod_wide_a_q;``
+     - data
+     - ``aoa_xprod_n256_w32``
+
+   * - m59
+     - ``rtl/aoa/sfu_aoa_host_fifo.v:239``
+     - ``aoa_host_fifo_rdata = aoa_host_fifo_rdata |``
+     - ``aoa_host_fifo_rdata = aoa_host_fifo_rdata &``
+     - data
+     - ``aoa_host_unit``
+
+   * - m60
+     - ``rtl/aoa/sfu_aoa_acq_frame.v:170``
+     - ``.acq_add_carry(1'b1),``
+     - ``.acq_add_carry(1'b0),``
+     - data
+     - ``aoa_acq_n256``
+
+   * - m61
+     - ``rtl/aoa/sfu_aoa_host_regs.v:397``
+     - ``cfg_cfo_symbols <= (aoa_host_cfo_symbols_written == {AOA_ACQ_CFG0_CFO_SYMBOLS_W{1'b0}}) ?``
+     - ``cfg_cfo_symbols <= (aoa_host_cfo_symbols_written != {AOA_ACQ_CFG0_CFO_SYMBOLS_W{1'b0}}) ?``
+     - data
+     - ``aoa_host_unit``
+
+   * - m62
+     - ``rtl/aoa/sfu_aoa_acq_marker.v:138``
+     - ``{{(FE_ANGLE_W - 1) {1'b0}}, acq_cfo_step[ANGLE_LSB-1]};``
+     - ``{{(FE_ANGLE_W - 1) {1'b1}}, acq_cfo_step[ANGLE_LSB-1]};``
+     - data
+     - ``aoa_acq_marker_n256``
+
+   * - m63
+     - ``rtl/aoa/sfu_aoa_angle_map.v:116``
+     - ``{{(INTERP_W - PARTIAL_W) {map_low_s5[PARTIAL_W-1]}}, map_low_s5};``
+     - ``{{(INTERP_W + PARTIAL_W) {map_low_s5[PARTIAL_W-1]}}, map_low_s5};``
+     - data
+     - proved equivalent
+
+   * - m64
+     - ``rtl/aoa/sfu_aoa_acq_marker.v:162``
+     - ``aoa_rot_sin <= -aoa_cosine_ext;``
+     - ``aoa_rot_sin <= +aoa_cosine_ext;``
+     - data
+     - ``aoa_acq_n1024``
+
+   * - m65
+     - ``rtl/aoa/sfu_aoa_host_regs.v:312``
+     - ``{(AOA_APB_DATA_W - AOA_TABLE_VALUE_W) {1'b0}}, cfg_table[word*AOA_ANGLE_W+:AOA_ANGLE_W]``
+     - ``{(AOA_APB_DATA_W - AOA_TABLE_VALUE_W) {1'b1}}, cfg_table[word*AOA_ANGLE_W+:AOA_ANGLE_W]``
+     - data
+     - ``aoa_host_unit``
+
+   * - m66
+     - ``rtl/aoa/sfu_aoa_taps.v:114``
+     - ``taps_use1 = taps_run && !taps_skip;``
+     - ``taps_use1 = taps_run || !taps_skip;``
+     - data
+     - ``aoa_taps_slips_n256``
+
+   * - m67
+     - ``rtl/aoa/sfu_aoa_xprod.v:517``
+     - ``xprod_head[3*AOA_SUM_W+:AOA_SUM_W]) & xprod_keep;``
+     - ``xprod_head[3*AOA_SUM_W+:AOA_SUM_W]) | xprod_keep;``
+     - data
+     - ``aoa_xprod_n256_w32``
+
+   * - m68
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:283``
+     - ``quality_square_sum_s3 <= quality_x_square_s2 + quality_y_square_s2;``
+     - ``quality_square_sum_s3 <= quality_x_square_s2 - quality_y_square_s2;``
+     - data
+     - ``aoa_angle_unit``
+
+   * - m69
+     - ``rtl/aoa/sfu_aoa_host_regs.v:365``
+     - ``cfg_rx_enable <= 1'b0;``
+     - ``cfg_rx_enable <= 1'b1;``
+     - data
+     - ``aoa_host_unit``
+
+   * - m70
+     - ``rtl/aoa/sfu_aoa_angle.v:206``
+     - ``angle_saturated <= 1'b0;``
+     - ``angle_saturated <= 1'b1;``
+     - data
+     - proved equivalent
+
 Added tests
 -----------
 
@@ -363,6 +598,36 @@ Four survivors led to new checks:
 
 m19 is caught by the existing run ``acq_n512``, and m31, drawn in place of
 the trk row that did not build, by ``tsu_unit_256``.
+
+Of the angle-of-arrival rows, three survivors could change an output:
+
+* The acquisition testbench of the block has a frame whose drift estimate
+  is forced to exactly 2^16 N/256 at the input of the frame unit, sent at
+  the matching 15.26 ppm. The residual then sits on −2^23 at the
+  2^23/d-th boundary after s_e, where the rule slips one boundary later,
+  and the frame runs long enough to pass it. m60 drops the carry of the
+  residual's subtraction, which takes one more unit off e at every
+  boundary, so it slips one boundary early (``aoa_acq_n256``). A noisy
+  carrier estimate never lands on such a drift, so the frames of known
+  ppm could not reach the tie.
+* A new testbench of the drift and marker unit alone
+  (``dv/aoa/unit/acq/tb_aoa_acq_marker.sv``, runs ``aoa_acq_marker_n256``,
+  ``_n512`` and ``_n1024``) drives the carrier step, the drift ratio and the
+  products c(j)·conj(c(j−1)) with their limits. It checks d against
+  (step·R) >> (20 − log2 N) exactly, and each decision against the exact
+  marker test with the real step, for steps in every quadrant, on the
+  rounding edges of 2^-10 turn and at random. The unit rounds the step to
+  2^-10 turn and reads a table of round(2^11 sin), which can move the test
+  by 0.34 % of \|c(j)·conj(c(j−1))\|, so a decision closer to zero than that
+  is not checked. Sixteen products of each estimate lie 0.40 % to 0.75 % of
+  their magnitude either side of zero. m62 turns the rounding into a step
+  two table entries (0.7 degrees) short, which moves about half of them
+  across.
+* m64 flips the sine of a step in the fourth quadrant, a carrier that turns
+  back by up to a quarter turn a symbol. The existing run
+  ``aoa_acq_n1024`` has such frames at −20 ppm (−0.84 rad a symbol) and
+  misses their markers. At N = 256 the carrier turns by at most 0.21 rad a
+  symbol, and twice that error still leaves every marker decision right.
 
 Proved equivalent
 -----------------
@@ -397,6 +662,53 @@ the proofs are not vacuous.
   checker take that flag only together with ``fft_wr_en_s9``, so the
   property delays the flag beside ``fft_delay_spec`` (held in an abort like
   the RTL's own delay) and asserts it wherever ``fft_wr_en_s9`` is set.
+* m50: ``xprod_valid_s7`` of every lane is read only with
+  ``xprod_window_update_s7`` or ``xprod_noise_update_s7``. Both come from
+  ``xprod_tag_s7``, which is still zero in the first cycle after reset, the
+  only cycle in which the fault shows.
+* m52: ``angle_active`` is read only in ``angle_ready``, where it counts
+  only with ``angle_searched``. A search runs only after
+  ``aoa_xprod_done``, and every ``aoa_xprod_done``, abort and push writes
+  the register.
+* m56: ``aoa_acq_judge_last`` leaves acquisition for the product unit,
+  which takes it only with ``aoa_acq_judge``. The branch that raises
+  ``aoa_acq_judge`` also writes it. Like m27, this row is equivalent at the
+  unit's port, where the value is read, and the block has no port for it.
+* m70: ``angle_saturated`` reaches only the frame entry, which is taken
+  only on ``angle_push_frame``. That needs ``angle_active``, and the branch
+  that sets ``angle_active`` also writes ``angle_saturated``.
+
+A variant of each of the m50, m52, m56 and m70 properties that asserts the
+read never happens fails, so the read is reachable in every case.
+
+m48 is proved in the unit around its module, which ``m48.module`` names
+(``sfu_aoa_angle``), with the cut points of ``m48.cut``. On an abort the fault fills
+``map_valid`` with ones instead of zeros, so the map unit sends six more
+``map_done`` pulses with stale values, and ``angle_have_map`` can be set
+before the next frame has a phase. The stale pulses come in the seven
+cycles after the abort, and a real ``map_done`` comes eight or more cycles
+after it, so the map values of a pushed entry are the same in both. A
+frame with a path is pushed only with ``angle_have_quality`` as well, so
+the early flag changes nothing if the quality result never comes before
+the frame's own map result. The property of ``sfu_aoa_angle`` asserts
+exactly that (``angle_have_quality`` implies ``angle_have_map``), together
+with the invariant that makes it inductive: the divider, the CORDIC, the
+map and the quality sequencer follow the cycle count from
+``angle_norm_valid_s3`` step for step, and everything is idle or draining
+between frames. In the real unit the map result comes 22 cycles after
+``angle_norm_valid_s3`` and the quality result 47. The proof takes two
+facts of the block as assumptions about an ``aoa_xprod_done`` outside an
+abort cycle: it never comes while a frame is active, and it comes at least
+127 cycles after the last push or abort, because the next frame's period 0
+cannot start before the push and a period lasts N/2 cycles. A done can meet
+a receive-path reset, or the aborted end in the cycle after it, and the
+unit ignores a done in an abort cycle. The search's mark and the
+calibration's CORDIC request are cut to free values, which only adds
+behaviour. The property names signals inside the submodules, so a proof
+in the unit around a module reads the sources with the slang front end. It runs at N = 256 with
+W = 16, N = 1,024 with W = 32 and N = 512 with W = 64, in one to three
+minutes each. Variants that assert the reverse implication, or that a
+quality result never comes, fail.
 
 m39 changes the default of the divider pool's read mux, which is seen only
 when ``pool_done_ptr`` matches no divider. Its property asserts that the
@@ -433,6 +745,14 @@ signal pairs of the derotator unproven in the correspondence.
 * m37: the derotator's saturation now also catches a value of exactly
   ``SAMPLE_MIN``, which it returns unchanged. Register correspondence proves
   it without a blacklist.
+* m51: the angle-of-arrival front end's saturation now also catches a
+  value of exactly ``SAMPLE_MAX``, which it returns unchanged. Register
+  correspondence proves it without a blacklist. A false variant that
+  saturates from ``SAMPLE_MAX − 1`` leaves 16 signal pairs unproven.
+* m63: the sign extension of ``map_low_s5`` is made ``2·PARTIAL_W`` bits
+  wider, but the sum is cut back to ``INTERP_W`` bits, whose low end is the
+  same extension. Register correspondence proves it without a blacklist.
+  A false variant that extends with zeros leaves 5 signal pairs unproven.
 * m40: the padding bits of the last register-file slice are written but
   never read back, since ``rd_data`` takes only the low ``WIDTH`` bits. The
   fault exists only with ``SFU_ASAP7_MACROS``, which no simulation defines.
