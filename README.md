@@ -1,4 +1,4 @@
-# sfu: Starfruit-UWB ranging baseband
+# sfu: Starfruit-UWB ranging baseband and angle-of-arrival block
 
 `sfu` is the ranging baseband of a UWB anchor for game-controller tracking.
 It takes 1 GS/s complex samples, two per 500 MHz cycle, finds and
@@ -7,7 +7,13 @@ through a memory-based 1,024-point FFT, time-stamps the first path to 1/64
 sample, launches transmissions at exact times, computes double-sided
 two-way ranging and predicts the range of up to eight controllers at the
 host's presentation time. It is Verilog-2005 for ASAP7 at 500 MHz, with a
-class-based SystemVerilog testbench. This is release 1.0.
+class-based SystemVerilog testbench. The baseband `sfu_top` is release 1.0.
+
+Beside it stands its first companion block, `sfu_aoa`, which measures the
+direction of a controller from the carrier phase difference between two
+antennas. It is a block of its own, with its own ports, registers, result
+FIFO and file list, so a chip can carry it with the baseband or without it,
+and it reuses the baseband's modules by instantiation.
 
 ```
  ADC 2x(I,Q)x8b --> FE --> ACQ --------------------> FFT --> FPD --> TSU --> RNG --> TRK
@@ -56,14 +62,57 @@ class-based SystemVerilog testbench. This is release 1.0.
 The specification of the ports and registers is `doc/interface.rst`, and
 `doc/design.rst` leads to the description of each unit.
 
+## Angle-of-arrival block
+
+```
+ ADC A --> FE --+--> ACQ (correlator, detect, track, drift, rotated marker test)
+ ADC B --> FE --+       | period start, slips        | judgments        | frame end
+                +--> TAPS (2W + 8 taps) --> XPROD (P, E_A, E_B) --> ANGLE --> HOST
+                                                                (CORDIC, table,
+                                                                 divider, cal)
+ APB4 <--> HOST: registers, code, table, result FIFO, irq
+```
+
+- Front end: both antennas through the baseband's capture and DC removal
+  (`sfu_fe_dc`) and its timebase (`sfu_fe_timebase`), with the baseband's
+  load and snapshot rules.
+- Acquisition on antenna A with the baseband's correlator, detector and
+  carrier estimate, the window placed 3W/4 samples ahead of the strongest
+  chip phase, a drift estimate over K symbols, one-sample slips of the
+  window base that leave the sums in place, the marker test rotated back by
+  the mean carrier step, and the lost-lock, marker time-out and
+  short-preamble exits.
+- Tap correlators: W taps per antenna (16 to 64) and four noise taps half a
+  symbol away, all finishing in one cycle on one local symbol period, with a
+  holding bank and no gap between periods.
+- Cross products: P(k), E_A(k) and E_B(k) with a three-multiply complex
+  product on a multiplier count derived from N and W, products only for
+  periods that acquisition judged, and saturating sums with a sticky flag.
+  A build that would need more than four multipliers (N = 256 with W = 64)
+  is refused at elaboration.
+- Angle: the leading edge of E against the larger of a noise factor and a
+  peak fraction, the phase of P by a pipelined CORDIC, the calibration
+  offset, a 65-entry table with linear interpolation and a valid span, and
+  the squared coherence and power ratio from the block's own divider.
+- Host interface: APB4 registers, the code with the baseband's guard, the
+  table, the offset, a tag that pairs each result with the baseband's RX
+  result, the calibration sequence, a ten-word result FIFO that never stalls
+  the receive path and counts its drops, and interrupts. The C register
+  header is `sw/sfu_aoa_regs.h`.
+
+The specification of its ports, registers and results is
+`doc/aoa_interface.rst`, and `doc/aoa_design.rst` describes its units.
+
 ## Layout
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, one folder per unit, `rtl/sfu.f` is the file list and `rtl/sfu_checkers.f` the bound checkers |
+| `rtl/` | RTL, one folder per unit, `rtl/sfu.f` is the baseband's file list and `rtl/sfu_checkers.f` its bound checkers |
+| `rtl/aoa/` | the angle-of-arrival block, with `rtl/aoa.f` its file list and `rtl/aoa/checkers.f` its bound checkers |
 | `rtl/include/` | localparam include files |
 | `dv/tb/` | top-level environment, model, scoreboard and tests |
 | `dv/unit/` | unit testbenches |
+| `dv/aoa/tb/`, `dv/aoa/unit/` | the angle-of-arrival block's top-level environment, tests and unit testbenches |
 | `dv/models/` | channel, ADC, remote device and pulse shaper models in C |
 | `dv/aoa/models/` | reference model of the angle-of-arrival block's results in C |
 | `dv/formal/` | SymbiYosys proofs of the correlation engine's schedule |
@@ -73,7 +122,7 @@ The specification of the ports and registers is `doc/interface.rst`, and
 | `dv/tests.txt` | every simulation run of the regression |
 | `doc/` | specification and design description |
 | `syn/` | timing constraints, the layout flow configuration and its report script |
-| `sw/` | C register header |
+| `sw/` | C register headers of both blocks |
 | `tools/` | tool wrappers; `tools/README.rst` says which tool runs each step |
 
 ## Building and testing
@@ -86,9 +135,10 @@ calls it.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and the seven builds of the top-level sweep |
-| `make elab` | synthesis reads the whole design of each of those builds and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | the unit and top-level runs of `dv/tests.txt`, directed and constrained-random, in parallel |
+| `make lint` | Verilator `-Wall` and slang on the baseband's default build and the seven builds of its sweep, and on the angle-of-arrival block's eight accepted builds from its own file list |
+| `make elab` | synthesis reads the whole design of each of those builds and refuses latches, loops, undriven and multiply driven nets, and the block's build N = 256, W = 64 must be refused for its multiplier count |
+| `make test` | the unit and top-level runs of `dv/tests.txt` of both blocks, directed and constrained-random, in parallel, with the register-header check and the models' self-tests |
+| `make test-aoa` | the angle-of-arrival block's top-level runs alone |
 | `make formal` | the engine's bank-conflict and pass-order proofs |
 | `make mutants` | the 38 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the proofs of those that cannot change an output |
 | `make coverage` | line and branch coverage of `rtl/` and every covergroup bin of the top-level testbench, with Verilator |
@@ -100,13 +150,16 @@ calls it.
 | `make equiv` | the synthesized netlist against the RTL |
 | `make gl-exchange` | an exchange with a ranging result on the synthesized netlist with the kit's cell models |
 | `make gl-reset` | the synthesized netlist started from unknown values, with every control output known after reset |
+| `make synth-aoa`, `make pnr-aoa`, `make equiv-aoa`, `make gl-aoa`, `make gl-aoa-reset` | the same steps for the angle-of-arrival block at its default build |
 
-The accuracy targets, `make synth`, `make pnr`, `make equiv` and the
-gate-level targets run outside `make check`. Every tool that is not an open
+The accuracy targets, the synthesis, layout and equivalence targets and the
+gate-level targets of both blocks run outside `make check`. Every tool that is not an open
 one is called from `tools/`, whose `README.rst` names the tool and version
 of each step.
 
 ## Measured results
+
+### Ranging baseband
 
 Figures are from the default build (N = 1,024, eight controllers, 20-bit
 accumulator) unless a size is given.
@@ -114,8 +167,6 @@ accumulator) unless a size is given.
 | Target | Requirement | Measured | Make target (run) |
 |---|---|---|---|
 | RMS range error, 1,000 exchanges, 10 dB per-sample SNR, 64 accumulated symbols, ±20 ppm, first path 6 dB below an echo 2 ns later | ≤ 5 cm | 1.10 cm | `make accuracy` |
-| `sfu_aoa` (N = 1,024, W = 32) RMS angle error after calibration, 1,000 frames, line of sight, 10 dB per-sample SNR, 64 or more summed periods, ±20 ppm, azimuth within ±60°, DC removal on | ≤ 2° | 0.051° RMS, worst 0.291°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa` |
-| `sfu_aoa` angle error, the same frames with the first path 6 dB below a reflection 2 ns later and 40° away | reported | 0.267° RMS, worst 1.359°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa-two-path` |
 | Correlation engine, end of accumulation to last CIR write | ≤ 1,600 cycles | 1,420 cycles | `make test` (`fft_unit_1024`) |
 | CIR against a floating-point correlation, 1 to 1,024 accumulated symbols, N = 64 to 1,024, clipped accumulations included | ≥ 45 dB SQNR | ≥ 61.8 dB | `make test` (`fft_unit_*`, `fft_channel_*`) |
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
@@ -128,15 +179,6 @@ accumulator) unless a size is given.
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +259.8 ps and hold +32.0 ps, BC setup +715.0 ps and hold +3.3 ps, no unrouted net, no router DRC | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved, with the 37 macros compared at their pins | `make pnr` |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist | `make gl-exchange`, `make gl-reset` |
-
-Each angle run first calibrates the block on 16 line-of-sight frames at
-0° with the run's chain phase, and its frames then use the offset that the
-calibration wrote, which was within 13 units (0.07° of phase) of the chain
-phase in every run. The clock offset is drawn per frame, uniform over
-±20 ppm with each limit one time in twenty. A preamble of 70 symbols gave
-66 or 67 summed periods. DC removal is on at its reset shift of 10, with
-ADC offsets of 3 LSB. The two-path runs calibrate on the line of sight as
-well.
 
 `make synth` gives 285,456 cells, 68,879 of them registers, and
 55,766 µm², with 37 macros (36 register files for the accumulator, the FFT
@@ -166,6 +208,50 @@ the tracker from 44,697 to 45,762 cells. The pool saved about 4,600 cells in
 the tracker and let it drop from 12 slots to 8, but the operand copies and
 narrower digit products that the tracker loop then needed to meet the clock
 took about 5,700 back.
+
+### Angle-of-arrival block
+
+Figures are from the default build (N = 1,024, W = 32, an eight-entry FIFO)
+unless a size is given.
+
+| Target | Requirement | Measured | Make target (run) |
+|---|---|---|---|
+| RMS angle error after calibration, 1,000 frames, line of sight, 10 dB per-sample SNR, ±20 ppm, azimuth within ±60° | ≤ 2° | 0.051° RMS, worst 0.291°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa` |
+| Angle error, the same frames with the first path 6 dB below a reflection 2 ns later and 40° away | reported | 0.267° RMS, worst 1.359°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa-two-path` |
+| Result in the FIFO after the end of the marker symbol, every frame of every run | ≤ 600 cycles | worst 407 cycles (N = 1,024, W = 64), 381 at W = 32, 335 at N = 512 and W = 64, 201 at N = 256 | `make test-aoa` (every run, `aoa_latency_*`) |
+| Every result field against the reference model, DC removal bypassed | bit-exact | bit-exact in every frame of the 39 runs that bypass it | `make test-aoa` |
+| Builds accepted and refused | N = 256, 512, 1,024, W = 16 to 64, refused where more than four multipliers are needed | eight builds lint and elaborate, N = 256 with W = 64 is refused for its multiplier count | `make lint`, `make elab` |
+| Setup at the slow corner, 2.0 ns, synthesis | met | met by 12 ps (layout estimate), worst −129.8 ps before repair | `make synth-aoa` |
+| Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +229.4 ps and hold +38.4 ps, BC setup +852.4 ps and hold +6.8 ps, no unrouted net, no router DRC | `make pnr-aoa` |
+| Synthesized and routed netlists equal to the RTL, x compared as a value | proved | both proved | `make equiv-aoa`, `make pnr-aoa` |
+| Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make gl-aoa`, `make gl-aoa-reset` |
+
+Each angle run first calibrates the block on 16 line-of-sight frames at
+0° with the run's chain phase, and its frames then use the offset that the
+calibration wrote, which was within 13 units (0.07° of phase) of the chain
+phase in every run. The clock offset is drawn per frame, uniform over
+±20 ppm with each limit one time in twenty. A preamble of 70 symbols gave
+66 or 67 summed periods, two or three more than the 64 of the target, because
+the block sums every period from detection to the marker and has no count
+of its own to stop at. DC removal is on at its reset shift of 10, with
+ADC offsets of 3 LSB. The two-path runs calibrate on the line of sight as
+well.
+
+`make synth-aoa` gives 132,450 cells, 37,218 of them registers, and
+22,311 µm², with no macro. The run that keeps the unit borders gives:
+
+| Unit | Cells | Area (µm²) |
+|---|---|---|
+| `sfu_aoa_fe` | 3,375 | 530.0 |
+| `sfu_aoa_acq` | 53,155 | 9,378.6 |
+| `sfu_aoa_taps` | 23,480 | 3,849.6 |
+| `sfu_aoa_xprod` | 22,364 | 3,526.6 |
+| `sfu_aoa_angle` | 16,240 | 2,554.5 |
+| `sfu_aoa_host` | 19,000 | 2,897.8 |
+
+The routed block has 149,283 standard cells in 23,429 µm², in a core of
+55,712 µm² (`make pnr-aoa`), laid out whole on the first attempt.
+`tools/logs/aoa_signoff.txt` keeps the verdict lines of that run.
 
 ## Known issues
 
@@ -213,3 +299,44 @@ took about 5,700 back.
   cycles before.
 - `make coverage` builds five of the top-level parameter sets to stay near
   ten minutes; `python3 dv/scripts/coverage.py --all` builds every set.
+
+Angle-of-arrival block:
+
+- The two top-level runs with DC removal on (`aoa_los_n256_w32_dc`,
+  `aoa_random_n256_w32_dc`) fail and are listed as known issues in
+  `dv/tests.txt`. Because the DC estimate freezes at detection, whose cycle
+  is not visible at the ports, the reference model bounds each field by the
+  estimates that any freeze in the allowed window could leave, sampled at up
+  to five points per component. That grid can miss the extreme of a
+  quadratic field, and in one frame the noise floor F came out 0.015 %
+  below the model's lower bound. Every run with DC removal bypassed is
+  compared bit-exactly, and the accuracy runs have DC removal on.
+- `aoa_acq_n256_noise25` fails and is listed as a known issue. At N = 256
+  with noise of 25 per component (about 0 dB per sample), the drift that the
+  reused carrier estimate gives was 80,304 against a true 85,898 (units of
+  2^-24 sample), outside the bound of 4,096 that the test set before it
+  ran. The same run at N = 1,024 passes.
+- The reference model's self-test checks the specified CORDIC against atan2
+  within 2 LSB of the 16-bit phase, and the specified arithmetic misses that
+  by up to 4.5 LSB (0.025 degrees). The check reports itself as a known
+  issue on every run and does not fail the step.
+- Synthesis meets 2.0 ns by 12 ps by its layout estimate (`make synth-aoa`),
+  and the run that keeps the unit borders, which gives the figures per unit,
+  misses by 13 ps on the x² + y² add of the quality unit. The routed block
+  closes with +229.4 ps at the slow corner.
+- Hold at the fast corner after layout is +6.8 ps (`make pnr-aoa`), with no
+  hold margin set in the flow.
+- The window's aligned position lies on the chip grid, so a single path
+  sits 0 to 3 samples late in the window (taps 3W/4 − 1 to 3W/4 + 4). At
+  W = 16 a reflection more than about W/4 − 4 samples after the first path
+  then falls outside the window.
+- The reference model takes the base time, S, d and s_e from the block's
+  own entry, so the testbench checks those four only against bounds from
+  the channel's truth (the first-path tap within the placement above, d
+  against the ideal drift), not bit-exactly.
+- The accuracy runs sum 66 or 67 periods rather than the 64 of the target,
+  because the block sums every period from detection to the marker.
+- A tap wraps in one input case only, a code whose nonzero chips are all −1
+  met by samples all at −512, which no usable code gives.
+- The equivalence jobs of the block run with the checker's glitch rule on
+  clocks and clears off, as the baseband's do.
