@@ -255,6 +255,8 @@ The routed block has 149,283 standard cells in 23,429 µm², in a core of
 
 ## Known issues
 
+Ranging baseband:
+
 - Synthesis meets 2.0 ns by 67 ps by its layout estimate, short of the
   200 ps that was aimed for to leave room for layout (`make synth`). Two
   rounds of RTL fixes brought it from a 14 ps miss to this figure, and the
