@@ -368,14 +368,14 @@ Mutants
      - ``aoa_angle_unit``
 
    * - m42
-     - ``rtl/aoa/sfu_aoa_angle_quality.v:163``
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:168``
      - ``quality_done  <= 1'b1;``
      - ``quality_done  <= 1'b0;``
      - control
      - ``aoa_angle_unit``
 
    * - m43
-     - ``rtl/aoa/sfu_aoa_taps.v:98``
+     - ``rtl/aoa/sfu_aoa_taps.v:99``
      - ``taps_offset = taps_restart ? {LOG2N{1'b0}} : taps_next_offset;``
      - ``taps_offset = taps_restart ? {LOG2N{1'b1}} : taps_next_offset;``
      - control
@@ -414,7 +414,7 @@ Mutants
      - ``map_valid <= map_abort ? {MAP_STAGES{1'b0}} : {map_valid[MAP_STAGES-2:0], map_start};``
      - ``map_valid <= map_abort ? {MAP_STAGES{1'b1}} : {map_valid[MAP_STAGES-2:0], map_start};``
      - control
-     - ``aoa_angle_unit``
+     - proved equivalent
 
    * - m49
      - ``rtl/aoa/sfu_aoa_cal.v:172``
@@ -424,7 +424,7 @@ Mutants
      - ``aoa_cal_unit``
 
    * - m50
-     - ``rtl/aoa/sfu_aoa_xprod.v:425``
+     - ``rtl/aoa/sfu_aoa_xprod.v:464``
      - ``xprod_valid_s7 <= 1'b0;``
      - ``xprod_valid_s7 <= 1'b1;``
      - control
@@ -445,7 +445,7 @@ Mutants
      - proved equivalent
 
    * - m53
-     - ``rtl/aoa/sfu_aoa_angle_quality.v:154``
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:159``
      - ``quality_div_start <= 1'b1;``
      - ``quality_div_start <= 1'b0;``
      - control
@@ -480,7 +480,7 @@ Mutants
      - ``aoa_acq_n256``
 
    * - m58
-     - ``rtl/aoa/sfu_aoa_xprod.v:401``
+     - ``rtl/aoa/sfu_aoa_xprod.v:440``
      - ``xprod_mul_x = xprod_wide_a_i - xprod_wide_a_q;``
      - ``xprod_mul_x = xprod_wide_a_i + xprod_wide_a_q;``
      - data
@@ -536,21 +536,21 @@ Mutants
      - ``aoa_host_unit``
 
    * - m66
-     - ``rtl/aoa/sfu_aoa_taps.v:114``
+     - ``rtl/aoa/sfu_aoa_taps.v:115``
      - ``taps_use1 = taps_run && !taps_skip;``
      - ``taps_use1 = taps_run || !taps_skip;``
      - data
      - ``aoa_taps_slips_n256``
 
    * - m67
-     - ``rtl/aoa/sfu_aoa_xprod.v:517``
+     - ``rtl/aoa/sfu_aoa_xprod.v:548``
      - ``xprod_head[3*AOA_SUM_W+:AOA_SUM_W]) & xprod_keep;``
      - ``xprod_head[3*AOA_SUM_W+:AOA_SUM_W]) | xprod_keep;``
      - data
      - ``aoa_xprod_n256_w32``
 
    * - m68
-     - ``rtl/aoa/sfu_aoa_angle_quality.v:283``
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:292``
      - ``quality_square_sum_s3 <= quality_x_square_s2 + quality_y_square_s2;``
      - ``quality_square_sum_s3 <= quality_x_square_s2 - quality_y_square_s2;``
      - data
