@@ -140,7 +140,7 @@ calls it.
 | `make test` | the unit and top-level runs of `dv/tests.txt` of both blocks, directed and constrained-random, in parallel, with the register-header check and the models' self-tests |
 | `make test-aoa` | the angle-of-arrival block's top-level runs alone |
 | `make formal` | the engine's bank-conflict and pass-order proofs |
-| `make mutants` | the 38 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the proofs of those that cannot change an output |
+| `make mutants` | the 68 deliberate test bugs of `dv/mutants/mutants.tsv` (40 rows of the baseband, 30 of the angle-of-arrival block, two rows left the table), each on a copy of the tree, and the proofs of those that cannot change an output |
 | `make coverage` | line and branch coverage of `rtl/` and every covergroup bin of the top-level testbench, with Verilator |
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
 | `make accuracy-aoa` | the angle-of-arrival block's 1,000-frame angle-accuracy target over ten seeds |
@@ -225,6 +225,7 @@ unless a size is given.
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +229.4 ps and hold +38.4 ps, BC setup +852.4 ps and hold +6.8 ps, no unrouted net, no router DRC | `make pnr-aoa` |
 | Synthesized and routed netlists equal to the RTL, x compared as a value | proved | both proved | `make equiv-aoa`, `make pnr-aoa` |
 | Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make gl-aoa`, `make gl-aoa-reset` |
+| The block's mutants killed or proved equivalent | every one, at most two waived | 30 rows (m41 to m70): 23 killed, 7 proved equivalent, none waived | `make mutants` (`run.py --units aoa`) |
 
 Each angle run first calibrates the block on 16 line-of-sight frames at
 0° with the run's chain phase, and its frames then use the offset that the
