@@ -140,7 +140,7 @@ calls it.
 | `make test` | the unit and top-level runs of `dv/tests.txt` of both blocks, directed and constrained-random, in parallel, with the register-header check and the models' self-tests |
 | `make test-aoa` | the angle-of-arrival block's top-level runs alone |
 | `make formal` | the engine's bank-conflict and pass-order proofs |
-| `make mutants` | the 68 deliberate test bugs of `dv/mutants/mutants.tsv` (40 rows of the baseband, 30 of the angle-of-arrival block, two rows left the table), each on a copy of the tree, and the proofs of those that cannot change an output |
+| `make mutants` | the 68 deliberate test bugs of `dv/mutants/mutants.tsv` (38 of the baseband and 30 of the angle-of-arrival block), each on a copy of the tree, and the proofs of those that cannot change an output |
 | `make coverage` | line and branch coverage of `rtl/` and every covergroup bin of the top-level testbench, with Verilator |
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
 | `make accuracy-aoa` | the angle-of-arrival block's 1,000-frame angle-accuracy target over ten seeds |
