@@ -187,3 +187,83 @@ went into the design and the test or run that covers it.
        five stages of the age pipeline.
      - ``rngtrk_unit_8`` and ``rngtrk_unit_1`` (aging, checked against
        CTRL_COUNT + 5).
+
+Angle-of-arrival block
+----------------------
+
+The plan of the angle-of-arrival block was reviewed once in the same way,
+by a reviewer who saw only the requirements and the plans. The findings
+below were folded into the plan before its interfaces were fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 38 8 30 20
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Window slips corrected the drift twice. The base slip already keeps
+       each path on its tap, so moving P and E as well spread a
+       1,024-symbol preamble at 20 ppm over 21 taps. The first path came out
+       about 21 samples early, and with the opposite drift most of the sums
+       fell off the window's edge.
+     - high
+     - Only the window base slips, and the sums stay where they are.
+     - ``aoa_ppm_n1024_w32`` and ``aoa_ppm_n256_w16`` (1,024 and 64
+       symbols at +20, −20 and 0 ppm, the same first-path tap within one and
+       the same E profile width), and the taps' unit test, whose checker
+       asserts that a slip moves the base by one sample and no sum.
+   * - A2
+     - Four multipliers at eight real products per tap need 2W + 8 cycles a
+       symbol, 136 at W = 64, more than the 128 cycles of a symbol at
+       N = 256, so the holding bank was overwritten before it was read. The
+       angle search also started on the marker report while the marker
+       period's products were half done.
+     - high
+     - A three-multiply complex product, energies only for the noise taps,
+       a multiplier count derived from N and W with an elaboration check,
+       products started only for judged periods, and the search started on
+       the product unit's done strobe.
+     - ``make elab`` and ``make lint`` on the accepted builds and the
+       refused build N = 256, W = 64, the product unit's tests at every
+       accepted N and W, and ``aoa_los_*`` compared with the model.
+   * - A3
+     - With P taken at the first local maximum of E, a first path 6 dB below
+       an antiphase reflection 2 ns later is passed over, because E rises
+       straight through it, and the reflection's direction is reported.
+     - medium
+     - P is taken at the leading edge, the first tap above the threshold,
+       and the specification states the error this leaves.
+     - ``aoa_two_path_n1024_w32`` and ``aoa_two_path_n256_w16`` (reflector
+       40 degrees from the line of sight, first-path tap and angle error
+       reported).
+   * - A4
+     - The baseband's marker test on samples that are not derotated turns
+       by 0.84 rad a symbol at 20 ppm and N = 1,024, so it sees ±0.67 instead
+       of ±1, and a marker fraction of 0.75 misses every marker.
+     - medium
+     - The symbol product is rotated back by the estimate's mean phase step
+       before the test, and the marker is looked for only after the
+       estimate.
+     - ``aoa_marker_n1024_w32`` and ``aoa_marker_n1024_w64_10db`` (±20 ppm
+       and 0 ppm, marker fraction 0xC0), and the acquisition unit test.
+   * - A5
+     - The quality figures used the ranging baseband's divider, which a chip
+       that carries the angle block alone does not have.
+     - medium
+     - The block holds its own divider instance.
+     - ``make lint`` and ``make elab`` of the block from ``rtl/aoa.f``,
+       which holds no baseband module other than the shared ones, and every
+       ``aoa_*`` top-level run, which builds from that list alone.
+   * - A6
+     - Calibration judged on the calibrated phase rejects every frame while
+       a wrong old offset pushes the phase outside the table's span.
+     - low
+     - Calibration counts every frame without a frame error, whatever its
+       phase, and works on the raw P.
+     - ``aoa_calibration_n256_w16`` and ``aoa_calibration_n1024_w32`` (a
+       start from an offset that puts the boresight phase outside the
+       span), and the calibration unit test.
