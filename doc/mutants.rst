@@ -287,14 +287,14 @@ Mutants
      - ``fft_unit_256``
 
    * - m34
-     - ``rtl/fft/sfu_fft_seq.v:241``
+     - ``rtl/fft/sfu_fft_seq.v:246``
      - ``fft_seq_spec <= 1'b0;``
      - ``fft_seq_spec <= 1'b1;``
      - data
      - proved equivalent
 
    * - m35
-     - ``rtl/fft/sfu_fft_seq.v:384``
+     - ``rtl/fft/sfu_fft_seq.v:389``
      - ``{BANKS{1'b0}};``
      - ``{BANKS{1'b1}};``
      - data

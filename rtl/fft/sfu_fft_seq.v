@@ -127,16 +127,21 @@ module sfu_fft_seq #(
   endfunction
 
   // index of the group's point with all window bits zero
+  // A pass's base is at most GROUP_W, so the bits below it come from the
+  // group. The base register is wider, so the group is read through a copy
+  // as wide as the index, whose top bits are zero.
   function [INDEX_W-1:0] group_index;
     input [GROUP_W-1:0] group;
     input [FFT_PASS_W-1:0] base;
     integer j;
     integer low;
+    reg [INDEX_W-1:0] group_wide;
     begin
       group_index = {INDEX_W{1'b0}};
+      group_wide = {{FFT_WINDOW_W{1'b0}}, group};
       low = {{(32 - FFT_PASS_W) {1'b0}}, base};
       for (j = 0; j < INDEX_W; j = j + 1) begin
-        if (j < low) group_index[j] = group[j];
+        if (j < low) group_index[j] = group_wide[j];
         else if (j >= low + FFT_WINDOW_W) group_index[j] = group[j-FFT_WINDOW_W];
       end
     end

@@ -529,8 +529,7 @@ module sfu_trk #(
         trk_issue_pick = c[TRK_INDEX_W-1:0];
       end
     end
-    trk_issue_remaining_next = trk_issue_remaining;
-    trk_issue_remaining_next[trk_issue_pick] = 1'b0;
+    trk_issue_remaining_next = trk_issue_remaining & ~ctrl_select(trk_issue_pick);
 
     trk_issue_kind = TRK_KIND_REPORT;
     trk_issue_ctrl = trk_head_ctrl;
@@ -542,13 +541,13 @@ module sfu_trk #(
         trk_issue_ctrl = ctrl_number(trk_issue_pick);
         if (!trk_issue_pick_any) begin
           trk_issue_free = 1'b1;
-        end else if (!trk_loop_update_mask[trk_issue_pick]) begin
+        end else if (!(|(trk_loop_update_mask & ctrl_select(trk_issue_pick)))) begin
           trk_issue_fire = 1'b1;
           trk_issue_free = trk_issue_remaining_next == {CTRL_COUNT{1'b0}};
         end
       end else if (trk_head_status == ST_OK) begin
         trk_issue_kind = TRK_KIND_UPDATE;
-        if (!trk_loop_update_mask[table_index(trk_head_ctrl)]) begin
+        if (!(|(trk_loop_update_mask & ctrl_select(table_index(trk_head_ctrl))))) begin
           trk_issue_fire = 1'b1;
           trk_issue_free = 1'b1;
         end
