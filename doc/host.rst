@@ -16,8 +16,20 @@ gives the timing and the rules that the map leaves open.
    * - ``sfu_host``
      - Top of the unit, wiring only
    * - ``sfu_host_apb``
-     - Address decode, registers, code words, request pulses, command
-       register, interrupt status
+     - APB register file, wiring only
+   * - ``sfu_host_apb_decode``
+     - Transfer registers, address decode with the hit flags, error flags
+       and read select of the setup phase, ``pready``, ``pslverr`` and the
+       code guard
+   * - ``sfu_host_apb_read``
+     - Read path: images of the status registers and the AND-OR read mux
+       onto ``prdata``
+   * - ``sfu_host_apb_cfg``
+     - Configuration registers with their byte-strobe merges and read
+       images, code words
+   * - ``sfu_host_apb_cmd``
+     - Request pulses, command register, interrupt status and ``irq``, FIFO
+       pop and overflow clear
    * - ``sfu_host_fifo``
      - Result FIFO with three push ports
    * - ``sfu_host_readout``

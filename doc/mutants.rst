@@ -105,7 +105,7 @@ Mutants
      - ``rngtrk_unit_8``
 
    * - m06
-     - ``rtl/host/sfu_host_apb.v:875``
+     - ``rtl/host/sfu_host_apb_cmd.v:223``
      - ``host_code_commit <= host_apb_commit_write & host_apb_hit_code_commit;``
      - ``host_code_commit <= host_apb_commit_write | host_apb_hit_code_commit;``
      - control
@@ -126,7 +126,7 @@ Mutants
      - ``tsu_unit_256``
 
    * - m09
-     - ``rtl/host/sfu_host_apb.v:473``
+     - ``rtl/host/sfu_host_apb_decode.v:275``
      - ``host_apb_hit_tx_time_hi <= (host_apb_setup_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
      - ``host_apb_hit_tx_time_hi <= (host_apb_setup_word != REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
      - control
