@@ -1,39 +1,70 @@
 // Bound assertions of the correlation engine
 
 module sfu_fft_checker #(
-    parameter FFT_N = 1024
+    parameter FFT_N = 1024,
+    parameter ACC_WIDTH = 20
 ) (
-    input logic clk,
-    input logic rst_n,
+    clk,
+    rst_n,
 
-    input logic fft_frame_start,
-    input logic fft_spec_start,
-    input logic fft_seq_busy,
-    input logic fft_seq_done,
-    input logic [15:0] fft_bank_rd_en_s0,
-    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_rd_addr_s0,
-    input logic [4:0] fft_rd_pass_s0,
-    input logic fft_mult_s0,
-    input logic [15:0] fft_bank_wr_en_s10,
-    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_wr_addr_s10,
-    input logic [4:0] fft_wr_pass_s9,
-    input logic fft_wr_frame_s9,
+    fft_frame_start,
+    fft_spec_start,
+    fft_seq_busy,
+    fft_seq_done,
+    fft_bank_rd_en_s0,
+    fft_bank_rd_addr_s0,
+    fft_rd_pass_s0,
+    fft_mult_s0,
+    fft_bank_wr_en_s10,
+    fft_bank_wr_addr_s10,
+    fft_wr_pass_s9,
+    fft_wr_frame_s9,
 
-    input logic host_code_commit,
-    input logic host_rx_reset,
-    input logic acq_acc_ready,
-    input logic fft_acc_rd_en,
-    input logic [16*($clog2(FFT_N)-4)-1:0] fft_acc_rd_addr,
-    input logic fft_acc_release,
-    input logic fft_busy,
-    input logic fft_mem_request,
-    input logic fft_cir_done,
-    input logic cir_rd_en
+    host_code_commit,
+    host_rx_reset,
+    acq_acc_ready,
+    fft_acc_rd_en,
+    fft_acc_rd_addr,
+    fft_acc_release,
+    fft_busy,
+    fft_mem_request,
+    fft_cir_done,
+    cir_rd_en
 );
 
-  localparam LOG2N = $clog2(FFT_N);
-  localparam BANKS = 16;
-  localparam BANK_AW = LOG2N - 4;
+  // verilator lint_off UNUSEDPARAM
+  `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
+  `include "sfu_fft.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic fft_frame_start;
+  input logic fft_spec_start;
+  input logic fft_seq_busy;
+  input logic fft_seq_done;
+  input logic [BANKS-1:0] fft_bank_rd_en_s0;
+  input logic [BANKS*BANK_AW-1:0] fft_bank_rd_addr_s0;
+  input logic [FFT_PASS_W-1:0] fft_rd_pass_s0;
+  input logic fft_mult_s0;
+  input logic [BANKS-1:0] fft_bank_wr_en_s10;
+  input logic [BANKS*BANK_AW-1:0] fft_bank_wr_addr_s10;
+  input logic [FFT_PASS_W-1:0] fft_wr_pass_s9;
+  input logic fft_wr_frame_s9;
+
+  input logic host_code_commit;
+  input logic host_rx_reset;
+  input logic acq_acc_ready;
+  input logic fft_acc_rd_en;
+  input logic [BANKS*BANK_AW-1:0] fft_acc_rd_addr;
+  input logic fft_acc_release;
+  input logic fft_busy;
+  input logic fft_mem_request;
+  input logic fft_cir_done;
+  input logic cir_rd_en;
+
   localparam PASS_MULT = LOG2N;
   localparam NO_PASS = -1;
 
@@ -62,7 +93,7 @@ module sfu_fft_checker #(
   endfunction
 
   // the enabled banks hold distinct points of one window group
-  function automatic bit group_ok(logic [15:0] enable, logic [16*BANK_AW-1:0] addr, int base);
+  function automatic bit group_ok(logic [BANKS-1:0] enable, logic [BANKS*BANK_AW-1:0] addr, int base);
     int mask = 15 << base;
     int first = -1;
     int index[BANKS];
@@ -82,7 +113,7 @@ module sfu_fft_checker #(
   logic rd_group_ok;
   logic wr_group_ok;
   logic acc_group_ok;
-  logic [4:0] wr_pass_s10;
+  logic [FFT_PASS_W-1:0] wr_pass_s10;
   logic wr_frame_s10;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -101,7 +132,7 @@ module sfu_fft_checker #(
                            fft_seq_busy ? window_base(int'(fft_rd_pass_s0)) : 0);
     wr_group_ok =
         group_ok(fft_bank_wr_en_s10, fft_bank_wr_addr_s10, window_base(int'(wr_pass_s10)));
-    acc_group_ok = group_ok(16'hffff, fft_acc_rd_addr, window_base(0));
+    acc_group_ok = group_ok({BANKS{1'b1}}, fft_acc_rd_addr, window_base(0));
   end
 
   // per-index scoreboard of the last pass that wrote each point
@@ -196,7 +227,8 @@ module sfu_fft_checker #(
 endmodule
 
 bind sfu_fft sfu_fft_checker #(
-    .FFT_N(FFT_N)
+    .FFT_N(FFT_N),
+    .ACC_WIDTH(ACC_WIDTH)
 ) u_checker (
     .clk(clk),
     .rst_n(rst_n),

@@ -1,37 +1,57 @@
 // Bound assertions of the engine's pass schedule, point by point
 
 module sfu_fft_sched_checker #(
-    parameter FFT_N = 1024
+    parameter FFT_N = 1024,
+    parameter ACC_WIDTH = 20
 ) (
-    input logic clk,
-    input logic rst_n,
+    clk,
+    rst_n,
 
-    input logic fft_frame_start,
-    input logic fft_spec_start,
-    input logic fft_abort,
-    input logic fft_seq_busy,
-    input logic fft_seq_done,
-    input logic [15:0] fft_bank_rd_en_s0,
-    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_rd_addr_s0,
-    input logic [4:0] fft_rd_pass_s0,
-    input logic fft_mult_s0,
-    input logic fft_from_code_s0,
-    input logic [$clog2(FFT_N)-5:0] fft_group_s0,
-    input logic fft_acc_rd_en,
-    input logic [16*($clog2(FFT_N)-4)-1:0] fft_acc_rd_addr,
-    input logic [15:0] fft_bank_wr_en_s10,
-    input logic [16*($clog2(FFT_N)-4)-1:0] fft_bank_wr_addr_s10,
-    input logic [4:0] fft_wr_pass_s9
+    fft_frame_start,
+    fft_spec_start,
+    fft_abort,
+    fft_seq_busy,
+    fft_seq_done,
+    fft_bank_rd_en_s0,
+    fft_bank_rd_addr_s0,
+    fft_rd_pass_s0,
+    fft_mult_s0,
+    fft_from_code_s0,
+    fft_group_s0,
+    fft_acc_rd_en,
+    fft_acc_rd_addr,
+    fft_bank_wr_en_s10,
+    fft_bank_wr_addr_s10,
+    fft_wr_pass_s9
 );
 
   // verilator lint_off UNUSEDPARAM
   `include "sfu_defs.vh"
+  `include "sfu_derived.vh"
   `include "sfu_fft.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam LOG2N = $clog2(FFT_N);
-  localparam BANK_AW = LOG2N - 4;
-  localparam GROUPS = FFT_N / 16;
+  input logic clk;
+  input logic rst_n;
+
+  input logic fft_frame_start;
+  input logic fft_spec_start;
+  input logic fft_abort;
+  input logic fft_seq_busy;
+  input logic fft_seq_done;
+  input logic [BANKS-1:0] fft_bank_rd_en_s0;
+  input logic [BANKS*BANK_AW-1:0] fft_bank_rd_addr_s0;
+  input logic [FFT_PASS_W-1:0] fft_rd_pass_s0;
+  input logic fft_mult_s0;
+  input logic fft_from_code_s0;
+  input logic [GROUP_W-1:0] fft_group_s0;
+  input logic fft_acc_rd_en;
+  input logic [BANKS*BANK_AW-1:0] fft_acc_rd_addr;
+  input logic [BANKS-1:0] fft_bank_wr_en_s10;
+  input logic [BANKS*BANK_AW-1:0] fft_bank_wr_addr_s10;
+  input logic [FFT_PASS_W-1:0] fft_wr_pass_s9;
+
+  localparam GROUPS = FFT_N / BANKS;
   localparam PASS_MULT = LOG2N;
   localparam PASS_LAST_FRAME = 2 * LOG2N;
   localparam PASS_LAST_SPEC = LOG2N - 1;
@@ -196,7 +216,8 @@ module sfu_fft_sched_checker #(
 endmodule
 
 bind sfu_fft sfu_fft_sched_checker #(
-    .FFT_N(FFT_N)
+    .FFT_N(FFT_N),
+    .ACC_WIDTH(ACC_WIDTH)
 ) u_sched_checker (
     .clk(clk),
     .rst_n(rst_n),
