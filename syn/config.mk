@@ -30,6 +30,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired to 20 ps above zero, since routing moved the fast-corner
+# hold of the write data into the register files by a few ps after the repair
+# (release 1.0 closed at +3.3 ps with no margin, a later build at -2.6 ps).
+export HOLD_SLACK_MARGIN = 20
+
 # floorplan
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.60
