@@ -31,11 +31,15 @@ gatesyn ref --top sfu_top "${lib_args[@]}" -D SFU_ASAP7_MACROS --ignore-assertio
 cp "$netlist" "$out/in/net.v"
 cp -r "$stages" "$out/in/stages"
 
-# Reads past the end of an array give x in the RTL, which synthesis is free
-# to fill, so x in the reference is a don't-care.
-# With free registers the checker finds no partner for the flop of the reset
-# synchronizer, which drives the clears, and stops at its glitch rule
-# (control-hazard), so the rule is off. Glitches on the clock and on the
+# An x of the reference is compared as a value (golden_x: free): the netlist
+# has to agree whatever the x holds. The RTL reads no array or vector past
+# its end, and the proof shows that the x still in the reference, the open
+# defaults of a few choices, never reach an output.
+# The glitch rule on clocks and clears (control_rule) stays off. With free
+# registers the checker finds no partner of its own in the golden for the
+# flop of the reset synchronizer, which drives the clears, and stops at the
+# rule (control-hazard) without an answer, also with controls: plain and the
+# synchronizers kept registered. Glitches on the clock and on the
 # synchronized reset are therefore not checked here.
 {
   echo "input_paths:"
@@ -47,13 +51,13 @@ cp -r "$stages" "$out/in/stages"
   printf "'%s', " "${libs[@]}" | sed 's/, $//'
   echo "]"
   echo "mode: replace"
-  echo "golden_x: dont_care"
+  echo "golden_x: free"
   echo "control_rule: off"
   echo "coarse_cells: true"
   echo "clock: ['clk']"
   echo "hints: ['in/stages']"
   echo "threads: ${EQ_THREADS:-2}"
-  echo "budget_wall_s: ${EQ_BUDGET_S:-3600}"
+  echo "budget_wall_s: ${EQ_BUDGET_S:-7200}"
   echo "report_json: report.json"
   echo "log_file: eqcheck.log"
 } >"$out/job.yaml"
