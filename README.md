@@ -119,32 +119,34 @@ accumulator) unless a size is given.
 | Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
-| Setup at the slow corner, 2.0 ns, synthesis | met | met by 67 ps (layout estimate), worst +47 ps before repair | `make synth` |
-| Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +259.8 ps and hold +32.0 ps, BC setup +715.0 ps and hold +3.3 ps, no unrouted net, no router DRC | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved, with the 37 macros compared at their pins | `make pnr` |
+| Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
+| Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +224.9 ps and hold +26.7 ps, BC setup +799.5 ps and hold +10.5 ps, no unrouted net, no router DRC | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked | `make pnr` |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist | `make gl-exchange`, `make gl-reset` |
 
-`make synth` gives 285,456 cells, 68,879 of them registers, and
-55,766 µm², with 37 macros (36 register files for the accumulator, the FFT
+`make synth` gives 285,445 cells, 68,879 of them registers, and
+55,775 µm², with 37 macros (36 register files for the accumulator, the FFT
 memory and the code spectrum, and one one-port RAM for the delay buffer).
 Its second run keeps the unit borders and builds the units in place, which
-gives these figures per unit (290,029 cells in all, area with the macros):
+gives these figures per unit (288,563 cells in all, area with the macros):
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| `sfu_fe` | 7,992 | 1,218.7 |
-| `sfu_acq` | 58,013 | 16,429.0 |
-| `sfu_fft` | 89,237 | 17,620.8 |
-| `sfu_fpd` | 35,103 | 5,426.6 |
-| `sfu_tsu` | 11,119 | 1,883.0 |
-| `sfu_rng` | 21,833 | 3,448.4 |
-| `sfu_trk` | 45,957 | 7,014.2 |
-| `sfu_host` | 20,762 | 3,070.1 |
+| `sfu_fe` | 7,968 | 1,218.0 |
+| `sfu_acq` | 57,156 | 16,434.5 |
+| `sfu_fft` | 89,191 | 17,617.8 |
+| `sfu_fpd` | 35,115 | 5,425.0 |
+| `sfu_tsu` | 11,113 | 1,885.5 |
+| `sfu_rng` | 21,821 | 3,449.7 |
+| `sfu_trk` | 45,415 | 7,003.6 |
+| `sfu_host` | 20,771 | 3,067.8 |
 
-The routed block has 329,733 standard cells in 47,614 µm² of cell area and
+The routed block has 337,481 standard cells in 48,518 µm² of cell area and
 37 macros in 11,220 µm², in a core of 139,879 µm² (`make pnr`). It was laid
-out whole, on the first attempt, with no hold margin. `tools/logs/` keeps
-the verdict lines of that run.
+out whole. The first layout of this build, with no hold margin, missed hold
+at the fast corner by 2.6 ps, and the second repaired hold to a margin of
+20 ps (`HOLD_SLACK_MARGIN` in `syn/config.mk`). `tools/logs/` keeps the
+verdict lines of that run.
 
 The shared divider pools replaced one divider per slot. Each unit
 synthesized alone, the ranging unit went from 23,186 to 21,872 cells and
@@ -155,23 +157,26 @@ took about 5,700 back.
 
 ## Known issues
 
-- Synthesis meets 2.0 ns by 67 ps by its layout estimate, short of the
-  200 ps that was aimed for to leave room for layout (`make synth`). Two
-  rounds of RTL fixes brought it from a 14 ps miss to this figure, and the
-  routed block closes with 259.8 ps at the slow corner (`make pnr`). Paths
-  still under 200 ps before repair include the front end's DC loop, a
-  one-cycle feedback (125 to 199 ps), the derotator's high partial
-  products (116 to 190 ps), the timestamp unit's transmit flags, which reach
-  `STATUS`, the code guard and `pslverr` without a register (about 147 ps
-  at `prdata`), and the result FIFO's writes (about 190 ps). The figures
+- Synthesis meets 2.0 ns by 97 ps by its layout estimate, short of the
+  200 ps that was aimed for to leave room for layout (`make synth`), and
+  the routed block closes with 224.9 ps at the slow corner (`make pnr`).
+  The latest paths of this build by the estimate are the carrier loop's
+  CORDIC (97 ps) and the tracker's issue logic (103 ps); before repair the
+  tracker's rate adder misses by 45.6 ps. For release 1.0 the front end's
+  DC loop, the derotator's high partial products, the transmit flags at
+  `prdata` and the result FIFO's writes were also under 200 ps. The figures
   move by 50 to 100 ps from one build to the next.
-- Hold at the fast corner after layout is +3.3 ps (`make pnr`). It is
-  positive, with no hold margin set in the flow.
+- Hold at the fast corner after layout is +10.5 ps (`make pnr`), with hold
+  repaired to a 20 ps margin. Without the margin the same build ended at
+  −2.6 ps, on the write data of a code-spectrum register file.
 - The equivalence job runs with the checker's glitch rule on clocks and
-  clears turned off, because with it on the checker gives no answer at the
-  flop of the reset synchronizer. Glitches on the clock and the
-  synchronized reset are therefore not checked. An x of the RTL is taken
-  as a don't-care.
+  clears (`control_rule`) turned off. With it on, the checker finds no
+  partner of its own for the flop of the reset synchronizer, which drives
+  the clears, and gives no answer; that held when it was tried again for
+  this build, also with plain controls and the synchronizers kept
+  registered. Glitches on the clock and the synchronized reset are
+  therefore not checked. An x of the RTL is compared as a value: the RTL
+  reads no array or vector past its end.
 - The gate-level exchange reads probe nets inside the top, so the netlist
   runs beside an RTL copy of the top that supplies them. Every port of the
   netlist is compared with that copy in every cycle.
