@@ -55,6 +55,12 @@ which gave 4 killed (m32, m33, m35 and m38) and 5 proved equivalent (m34,
 m36, m37, m39 and m40). Of the 38 rows, 29 were killed in their last run
 and 9 are proved equivalent.
 
+The APB register file was later split into modules of their own files, and
+the lines of m06 and m09 moved unchanged into ``sfu_host_apb_cmd.v`` and
+``sfu_host_apb_decode.v``. The host and engine rows were then run again
+with ``--units host fft``, which gave 10 killed and 2 proved equivalent
+(m27 and m34).
+
 Mutants
 -------
 
