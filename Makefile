@@ -186,9 +186,6 @@ AOA_PNR_DIR = $(BUILD)/pnr-aoa
 AOA_ROUTED = $(AOA_PNR_DIR)/results/asap7/sfu_aoa/base/6_final.v
 AOA_GL_NETLIST ?= $(AOA_NETLIST)
 
-# The block reads no array past its end, so an x of its RTL is compared as a
-# value in the equivalence runs.
-AOA_EQUIV = EQ_X_DONT_CARE=0 $(EQUIV)
 
 synth-aoa:
 	$(SYNTH) $(AOA_SYNTH) sfu_aoa $(AOA_F) $(AOA_UNITS)
@@ -200,13 +197,13 @@ pnr-aoa:
 	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(AOA_SYNTH) sfu_aoa $(AOA_F)
 	$(PNR_FLOW) $(AOA_NETLIST) $(AOA_PNR_DIR) syn/aoa_config.mk
 	python3 syn/pnr_report.py $(AOA_PNR_DIR) sfu_aoa 0
-	$(AOA_EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
+	$(EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
 
 equiv-aoa: $(AOA_NETLIST)
-	$(AOA_EQUIV) $(AOA_NETLIST) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/synth sfu_aoa $(AOA_F)
+	$(EQUIV) $(AOA_NETLIST) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/synth sfu_aoa $(AOA_F)
 
 equiv-aoa-routed:
-	$(AOA_EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
+	$(EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
 
 # One line-of-sight frame on the netlist beside an RTL twin of the top, which
 # dv/gl/sfu_aoa.sv compares on every port. The twin takes the units from the

@@ -80,6 +80,12 @@ The seven proofs are those of m48, m50, m51, m52, m56, m63 and m70. Of the
 The nine older proofs were run again with the changed ``equiv.py`` and all
 pass.
 
+The APB register file was later split into modules of their own files, and
+the lines of m06 and m09 moved unchanged into ``sfu_host_apb_cmd.v`` and
+``sfu_host_apb_decode.v``. The host and engine rows were then run again
+with ``--units host fft``, which gave 10 killed and 2 proved equivalent
+(m27 and m34).
+
 Mutants
 -------
 
@@ -130,7 +136,7 @@ Mutants
      - ``rngtrk_unit_8``
 
    * - m06
-     - ``rtl/host/sfu_host_apb.v:875``
+     - ``rtl/host/sfu_host_apb_cmd.v:223``
      - ``host_code_commit <= host_apb_commit_write & host_apb_hit_code_commit;``
      - ``host_code_commit <= host_apb_commit_write | host_apb_hit_code_commit;``
      - control
@@ -151,7 +157,7 @@ Mutants
      - ``tsu_unit_256``
 
    * - m09
-     - ``rtl/host/sfu_host_apb.v:473``
+     - ``rtl/host/sfu_host_apb_decode.v:275``
      - ``host_apb_hit_tx_time_hi <= (host_apb_setup_word == REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
      - ``host_apb_hit_tx_time_hi <= (host_apb_setup_word != REG_TX_TIME_HI[APB_ADDR_W-1:2]);``
      - control
@@ -312,14 +318,14 @@ Mutants
      - ``fft_unit_256``
 
    * - m34
-     - ``rtl/fft/sfu_fft_seq.v:241``
+     - ``rtl/fft/sfu_fft_seq.v:246``
      - ``fft_seq_spec <= 1'b0;``
      - ``fft_seq_spec <= 1'b1;``
      - data
      - proved equivalent
 
    * - m35
-     - ``rtl/fft/sfu_fft_seq.v:384``
+     - ``rtl/fft/sfu_fft_seq.v:389``
      - ``{BANKS{1'b0}};``
      - ``{BANKS{1'b1}};``
      - data
