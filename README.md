@@ -352,9 +352,9 @@ Angle-of-arrival block:
   formal` holds no proof of it yet (the result FIFO's order, the slip that
   moves the base by one sample, the result within its bound). Its
   covergroups run in the simulator, where the top-level runs left 4 of 80
-  bins unhit: the refused build N = 256 with W = 64, slips at zero drift,
-  which cannot happen, and ψ exactly at the span's low edge, which the runs
-  never hit.
+  bins unhit. They belong to the refused build N = 256 with W = 64, to slips
+  at zero drift, which cannot happen, and to ψ exactly at the span's low
+  edge, which the runs never hit.
 - The tap-placement check of the top-level scoreboard allows the first-path
   tap to lie at most 1.5 samples before the truth. The leading-edge rule can
   take a tap just past that when E barely crosses the threshold (1.52 in
