@@ -177,7 +177,7 @@ accumulator) unless a size is given.
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +224.9 ps and hold +26.7 ps, BC setup +799.5 ps and hold +10.5 ps, no unrouted net, no router DRC | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked, on the RTL before the front end's DC removal and timebase moved into modules of their own (see the known issues) | `make pnr` |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist | `make gl-exchange`, `make gl-reset` |
 
 `make synth` gives 285,445 cells, 68,879 of them registers, and
@@ -260,6 +260,14 @@ The routed block has 149,283 standard cells in 23,429 µm², in a core of
 
 Ranging baseband:
 
+- The layout and its equivalence proof (`make pnr`) ran on the baseband's
+  RTL before two later changes that the angle-of-arrival block needed: the
+  front end's DC removal and timebase moved out of `sfu_fe` into
+  `sfu_fe_dc` and `sfu_fe_timebase`, and `sfu_acq_cfo` gained four outputs
+  that `sfu_acq` leaves unconnected. The new `sfu_fe` was proved equal to
+  the old one cycle for cycle (register correspondence by 4-step induction
+  with a 5-cycle base case), and `sfu_acq_cfo`'s logic is unchanged. `make
+  pnr` has not been rerun on the RTL as it now stands.
 - Synthesis meets 2.0 ns by 97 ps by its layout estimate, short of the
   200 ps that was aimed for to leave room for layout (`make synth`), and
   the routed block closes with 224.9 ps at the slow corner (`make pnr`).
