@@ -477,6 +477,9 @@ def main():
     runs = parse_list(args.list)
     groups = args.group or ["unit", "top"]
     runs = [r for r in runs if r["group"] in groups]
+    # The angle-of-arrival block's unit benches have not been built in this
+    # simulator yet, so the measure is the baseband's alone.
+    runs = [r for r in runs if not r["name"].startswith("aoa_")]
     if args.only:
         runs = [r for r in runs if r["name"] in args.only]
     if not runs:
