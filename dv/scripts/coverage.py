@@ -296,6 +296,10 @@ def read_reasons(path):
             if not line:
                 continue
             label, _, reason = line.partition(" ")
+            # a cover property is named by its source line and its label
+            if ":" in label:
+                name, _, reason = reason.strip().partition(" ")
+                label = f"{label} {name}"
             if not reason.strip():
                 sys.exit(f"{path}:{number}: an unhit bin needs a reason")
             reasons[label] = reason.strip()
@@ -477,9 +481,6 @@ def main():
     runs = parse_list(args.list)
     groups = args.group or ["unit", "top"]
     runs = [r for r in runs if r["group"] in groups]
-    # The angle-of-arrival block's unit benches have not been built in this
-    # simulator yet, so the measure is the baseband's alone.
-    runs = [r for r in runs if not r["name"].startswith("aoa_")]
     if args.only:
         runs = [r for r in runs if r["name"] in args.only]
     if not runs:
