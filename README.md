@@ -141,7 +141,7 @@ calls it.
 | `make test-aoa` | the angle-of-arrival block's top-level runs alone |
 | `make formal` | the baseband engine's bank-conflict and pass-order proofs |
 | `make mutants` | the 68 deliberate test bugs of `dv/mutants/mutants.tsv` (38 of the baseband and 30 of the angle-of-arrival block), each on a copy of the tree, and the proofs of those that cannot change an output |
-| `make coverage` | line and branch coverage of the baseband's RTL and every covergroup bin of its top-level testbench, with Verilator |
+| `make coverage` | line and branch coverage of `rtl/` over the unit runs of both blocks and the baseband's top-level runs, every covergroup bin of the baseband's top-level testbench and every cover property, with Verilator |
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
 | `make accuracy-aoa` | the angle-of-arrival block's 1,000-frame angle-accuracy target over ten seeds |
 | `make accuracy-aoa-two-path` | the same frames on the two-path channel, reported without a target |
@@ -172,7 +172,7 @@ accumulator) unless a size is given.
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
 | Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 128 cycles | `make test` (`predict_latency_*`) |
-| Line and branch coverage of the baseband's RTL, covergroup bins | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
+| Line and branch coverage of the baseband's RTL, covergroup bins (release 1.0 figures) | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
@@ -356,10 +356,13 @@ Angle-of-arrival block:
   met by samples all at −512, which no usable code gives.
 - The equivalence jobs of the block run with the checker's glitch rule on
   clocks and clears off, as the baseband's do.
-- The block's line and branch coverage is not measured yet, and `make
-  formal` holds no proof of it yet (the result FIFO's order, the slip that
-  moves the base by one sample, the result within its bound). Its
-  covergroups run in the simulator, where the top-level runs left 4 of 80
+- The block's line and branch coverage comes from its unit runs alone,
+  because its top-level testbench is not built in the coverage simulator
+  yet. They reach 99.8 % of its lines (1,360 of 1,363) and all 481
+  branches, in the coverage step of the last `.ci/run` (`make coverage`).
+  `make formal` holds no proof of the block yet (the result FIFO's order,
+  the slip that moves the base by one sample, the result within its bound).
+  Its covergroups run in the simulator, where the top-level runs left 4 of 80
   bins unhit. They belong to the refused build N = 256 with W = 64, to slips
   at zero drift, which cannot happen, and to ψ exactly at the span's low
   edge, which the runs never hit.
