@@ -362,7 +362,14 @@ Angle-of-arrival block:
   two acquisition runs missed their drift bound there on that simulator's
   noise draws (the known drift issue above), and the cover property of the
   calibration's wait for the CORDIC was never hit. The block's runs are
-  therefore left out of the measure.
+  therefore left out of the measure. A trial build of the block's top-level
+  testbench in that simulator, which is not in main, reached every line and
+  branch of `rtl/aoa/`, but two of its runs failed there on other noise
+  draws than the default simulator's. `aoa_two_path_n1024_w32` missed its
+  drift bound on a reflector frame (−335,581 against −343,597), and
+  `aoa_random_n256_w16` ended a clean 19-symbol frame at −20 ppm and 20 dB
+  with `LOST_LOCK`. The cause of the second is not known. It may be a
+  design fault or a test expectation.
   `make formal` holds no proof of the block yet (the result FIFO's order,
   the slip that moves the base by one sample, the result within its bound).
   Its covergroups run in the simulator, where the top-level runs left 4 of 80
