@@ -239,10 +239,10 @@ void sfu_aoa_ref_init(int n, int taps_window) {
 
   if (ring == NULL) {
     ring = (cycle_t *)calloc((size_t)RING_CYCLES, sizeof(cycle_t));
-    taps = calloc((size_t)MAX_PERIODS, sizeof(*taps));
-    raw_taps = calloc((size_t)MAX_PERIODS, sizeof(*raw_taps));
-    code_sums = calloc((size_t)MAX_PERIODS, sizeof(*code_sums));
-    operands = calloc((size_t)MAX_PERIODS, sizeof(*operands));
+    taps = (int (*)[2][MAX_LAGS][2])calloc((size_t)MAX_PERIODS, sizeof(*taps));
+    raw_taps = (int (*)[2][MAX_LAGS][2])calloc((size_t)MAX_PERIODS, sizeof(*raw_taps));
+    code_sums = (int (*)[2][MAX_LAGS])calloc((size_t)MAX_PERIODS, sizeof(*code_sums));
+    operands = (int (*)[2][MAX_LAGS][2])calloc((size_t)MAX_PERIODS, sizeof(*operands));
     if (ring == NULL || taps == NULL || raw_taps == NULL || code_sums == NULL ||
         operands == NULL) {
       printf("sfu_aoa_ref_init: out of memory\n");

@@ -362,7 +362,7 @@ class sfu_aoa_scoreboard;
 
       // The leading edge lies within a sample of a still path. A drifting path sweeps up to
       // half a sample either side of its tap between slips, which smears E by as much.
-      smear = $abs(real'(entry.drift())) * entry.periods() / 16777216.0;
+      smear = abs_real(real'(entry.drift())) * entry.periods() / 16777216.0;
       if (smear > 0.5) smear = 0.5;
       if (item.single_path && (item.tap_error > 1.0 || item.tap_error < -1.0 - smear)) begin
         error($sformatf("%s: first-path tap %0d, the path lies at %0.2f", item.what, entry.tap(),
@@ -376,7 +376,7 @@ class sfu_aoa_scoreboard;
       // and up to two symbols from detection to period 0). Its tap lies between 3W/4 - 1
       // and 3W/4 + 4.
       placement = expected_tap - 0.75 * window;
-      placement_bound = (entry.slip_start() + 2) * $abs(real'(entry.drift())) / 16777216.0;
+      placement_bound = (entry.slip_start() + 2) * abs_real(real'(entry.drift())) / 16777216.0;
       if (item.check_placement && item.single_path &&
           (placement < -1.25 - placement_bound || placement > 4.25 + placement_bound))
         error($sformatf("%s: the path lies %0.2f samples from 3W/4 = %0d into the window, %0.2f to %0.2f allowed",
@@ -390,7 +390,7 @@ class sfu_aoa_scoreboard;
     // drift against the clock offset
     ideal_drift = sfu_aoa_ref_ideal_drift(item.ppm);
     drift_bound = drift_tolerance(item);
-    if ($abs(real'(entry.drift()) - ideal_drift) > drift_bound)
+    if (abs_real(real'(entry.drift()) - ideal_drift) > drift_bound)
       error($sformatf("%s: drift %0d, ideal %0.0f, bound %0.0f", item.what, entry.drift(),
                       ideal_drift, drift_bound));
 
@@ -494,7 +494,7 @@ class sfu_aoa_scoreboard;
     item.phase_error_units = entry.cal_phase() - psi_true;
     if (item.phase_error_units > 32768.0) item.phase_error_units -= 65536.0;
     if (item.phase_error_units < -32768.0) item.phase_error_units += 65536.0;
-    if ($abs(item.phase_error_units) > phase_bound)
+    if (abs_real(item.phase_error_units) > phase_bound)
       error($sformatf("%s: calibrated phase %0d, truth %0.1f, bound %0.1f", item.what,
                       entry.cal_phase(), psi_true, phase_bound));
 
@@ -511,9 +511,9 @@ class sfu_aoa_scoreboard;
     item.angle_error_units = entry.angle() - theta_true;
 
     // the worst error counts frames whose OFFSET removes the chain phase
-    if ($abs(psi_true - 32768.0 * $sin(item.angle_rad)) < 2.0 && entry.status() == AOA_OK &&
-        $abs(item.angle_error_units) > max_angle_error)
-      max_angle_error = $abs(item.angle_error_units);
+    if (abs_real(psi_true - 32768.0 * $sin(item.angle_rad)) < 2.0 && entry.status() == AOA_OK &&
+        abs_real(item.angle_error_units) > max_angle_error)
+      max_angle_error = abs_real(item.angle_error_units);
     $display("%s: angle %0.2f deg (true %0.2f, table %0.2f to %0.2f), error %0.3f deg, psi error %0.1f of %0.1f units, S=%0d",
              item.what, entry.angle() * 180.0 / 32768.0, theta_true * 180.0 / 32768.0,
              angle_low * 180.0 / 32768.0, angle_high * 180.0 / 32768.0,

@@ -17,6 +17,11 @@ package sfu_aoa_tb_pkg;
     return a & (TIME_MOD - 1);
   endfunction
 
+  // in place of $abs, which Verilator does not know
+  function automatic real abs_real(real value);
+    return (value < 0.0) ? -value : value;
+  endfunction
+
   // the baseband's map, for the system test
   `include "sfu_defs.vh"
   `include "sfu_regs.vh"

@@ -134,7 +134,7 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
     // within the raw-phase bounds of the frames counted. The model then takes OFFSET as read.
     env.read_reg(AOA_OFFSET, data);
     difference = int'($signed(16'(data[15:0] - env.scoreboard.offset)));
-    if ((env.dc_shift == 0 && difference != 0) || $abs(difference) > env.scoreboard.cal_slack + 1)
+    if ((env.dc_shift == 0 && difference != 0) || abs_real(difference) > env.scoreboard.cal_slack + 1)
       error($sformatf("calibration: OFFSET %0d, the model's sequence gives %0d (slack %0d)",
                       data[15:0], env.scoreboard.offset, env.scoreboard.cal_slack));
     env.set_offset(data[15:0]);
@@ -146,7 +146,7 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
           $sqrt(cal_frames);
     $display("calibration over %0d frames at %0d deg: OFFSET %0d, chain phase %0d deg (%0d units), error %0d of %0.1f units allowed",
              cal_frames, cal_degrees, data[15:0], chain_phase_deg - 180, chain, cal_error, bound);
-    if ($abs(cal_error) > bound)
+    if (abs_real(cal_error) > bound)
       error($sformatf("calibration: OFFSET %0d is %0d units from the chain phase %0d", data[15:0],
                       cal_error, chain));
 
@@ -163,7 +163,7 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
     bound += 5.0 * env.scoreboard.phase_sigma(item, item.entry.periods()) / unit;
     $display("after the calibration: phase %0d, expected %0d, error %0d of %0.1f units allowed",
              item.entry.cal_phase(), int'($signed(16'(expected))), psi_error, bound);
-    if ($abs(psi_error) > bound)
+    if (abs_real(psi_error) > bound)
       error($sformatf("after the calibration: phase %0d, expected %0d", item.entry.cal_phase(),
                       int'($signed(16'(expected)))));
   endtask
@@ -203,8 +203,8 @@ class sfu_aoa_test_accuracy extends sfu_aoa_test_base;
     $display("%s: error %0.3f deg", what, error_deg);
     sum_square += error_deg * error_deg;
     counted++;
-    if ($abs(error_deg) > worst) begin
-      worst = $abs(error_deg);
+    if (abs_real(error_deg) > worst) begin
+      worst = abs_real(error_deg);
       worst_what = $sformatf("%s, %s", what, item.entry.sprint());
     end
   endtask

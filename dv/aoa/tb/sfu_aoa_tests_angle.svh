@@ -61,10 +61,10 @@ class sfu_aoa_test_two_path extends sfu_aoa_test_base;
       if (item.entry != null && item.entry.has_angle()) begin
         counted++;
         tap_sum += item.tap_error;
-        angle_sum += $abs(item.angle_error_units) * 180.0 / 32768.0;
-        if ($abs(item.tap_error) > $abs(tap_worst)) tap_worst = item.tap_error;
-        if ($abs(item.angle_error_units) * 180.0 / 32768.0 > angle_worst)
-          angle_worst = $abs(item.angle_error_units) * 180.0 / 32768.0;
+        angle_sum += abs_real(item.angle_error_units) * 180.0 / 32768.0;
+        if (abs_real(item.tap_error) > abs_real(tap_worst)) tap_worst = item.tap_error;
+        if (abs_real(item.angle_error_units) * 180.0 / 32768.0 > angle_worst)
+          angle_worst = abs_real(item.angle_error_units) * 180.0 / 32768.0;
       end
     end
     if (counted == 0) error("no two-path frame gave an angle");

@@ -55,7 +55,7 @@ class sfu_aoa_test_calibration extends sfu_aoa_test_base;
         (3.14159265358979 / 32768.0) / $sqrt(frames) + 3.0;
     $display("%s: OFFSET %0d, chain phase %0d units, error %0d of %0.1f allowed", what,
              data[15:0], chain, error_units, bound);
-    if ($abs(error_units) > bound)
+    if (abs_real(error_units) > bound)
       error($sformatf("%s: OFFSET %0d is %0d units from the chain phase %0d", what, data[15:0],
                       error_units, chain));
   endtask

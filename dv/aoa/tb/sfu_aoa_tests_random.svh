@@ -273,7 +273,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     int difference;
     env.read_reg(AOA_OFFSET, data);
     difference = int'($signed(16'(data[15:0] - env.scoreboard.offset)));
-    if ((env.dc_shift == 0 && difference != 0) || $abs(difference) > env.scoreboard.cal_slack + 1)
+    if ((env.dc_shift == 0 && difference != 0) || abs_real(difference) > env.scoreboard.cal_slack + 1)
       error($sformatf("OFFSET %0d after a random calibration, the model gives %0d (slack %0d)",
                       data[15:0], env.scoreboard.offset, env.scoreboard.cal_slack));
     env.set_offset(data[15:0]);
