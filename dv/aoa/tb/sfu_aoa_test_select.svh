@@ -1,6 +1,7 @@
 // Test chosen by +TEST=<name>; aoa_system has a top of its own
 
 `include "sfu_aoa_tests_accuracy.svh"
+`include "sfu_aoa_tests_edges.svh"
 
 function automatic sfu_aoa_test_base sfu_aoa_test_create(string name, sfu_aoa_env env);
   sfu_aoa_test_los los;
@@ -77,6 +78,14 @@ function automatic sfu_aoa_test_base sfu_aoa_test_create(string name, sfu_aoa_en
     "aoa_accuracy": begin
       sfu_aoa_test_accuracy accuracy = new(env);
       return accuracy;
+    end
+    "aoa_edges": begin
+      sfu_aoa_test_edges edges = new(env);
+      return edges;
+    end
+    "aoa_carrier": begin
+      sfu_aoa_test_carrier carrier = new(env);
+      return carrier;
     end
     default: return null;
   endcase
