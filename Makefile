@@ -40,7 +40,7 @@ CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TES
   --step formal='$(MAKE) -s formal' --step mutants='$(MAKE) -s mutants' \
   --step coverage='$(MAKE) -s coverage'
 
-.PHONY: all check accuracy accuracy-aoa accuracy-aoa-two-path coverage formal mutants lint lint-verilator lint-slang \
+.PHONY: all check accuracy accuracy-aoa accuracy-aoa-two-path coverage coverage-aoa formal mutants lint lint-verilator lint-slang \
   lint-aoa test test-unit test-top test-aoa elab elab-aoa elab-aoa-refused synth pnr equiv equiv-routed gl-exchange \
   gl-reset synth-aoa pnr-aoa equiv-aoa equiv-aoa-routed gl-aoa gl-aoa-reset clean
 
@@ -111,6 +111,10 @@ formal:
 # line and branch coverage of rtl/ in a second simulator
 coverage:
 	python3 dv/scripts/coverage.py --jobs $(JOBS)
+
+# the angle-of-arrival block's share of it alone
+coverage-aoa:
+	python3 dv/scripts/coverage.py --block aoa --jobs $(JOBS)
 
 # the deliberate test bugs of dv/mutants/mutants.tsv, each on a copy of the tree
 mutants:

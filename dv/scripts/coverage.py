@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
 """Measures line and branch coverage of the RTL and the covergroup bins over the test list
-with Verilator."""
+with Verilator, for the baseband and for the angle-of-arrival block."""
 
 import argparse
 import hashlib
@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from collections import defaultdict
 from concurrent.futures import ThreadPoolExecutor, as_completed
@@ -35,10 +36,88 @@ TOP_SETS = [
     ("-GFFT_N=256",),
     ("-GCTRL_COUNT=2", "-GFFT_N=256"),
 ]
+# Builds of the angle-of-arrival block made unless --all is given, by top and parameter set:
+# the two top-level builds that most tests use, the default build, the one build with three
+# multipliers, and the one set of each unit bench that reaches lines the top level does not.
+# When every run was measured, the other sets added no covered line or branch.
+AOA_SETS = [
+    ("tb_aoa", ("-GFFT_N=256", "-GWINDOW=16")),
+    ("tb_aoa", ("-GFFT_N=256", "-GFIFO_DEPTH=4", "-GWINDOW=16")),
+    ("tb_aoa", ("-GFFT_N=1024", "-GWINDOW=32")),
+    ("tb_aoa", ("-GFFT_N=512", "-GWINDOW=64")),
+    ("tb_aoa_fe", ()),
+    ("tb_aoa_acq", ("-GFFT_N=256", "-GWINDOW=20")),
+    ("tb_aoa_xprod", ("-GFFT_N=1024", "-GWINDOW=16")),
+    ("tb_aoa_angle", ("-GFFT_N=256", "-GWINDOW=16")),
+    ("tb_aoa_cal", ("-GFFT_N=256", "-GWINDOW=16")),
+]
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 POINT = re.compile(r"^C '(\x01[^']*)' (\d+)$")
-COVER_MODEL = "dv/tb/sfu_coverage.svh"
-CHECKERS = "rtl/sfu_checkers.f"
+
+
+class Block:
+    """One design measured on its own: its RTL, its runs, its covergroups and checkers."""
+
+    def __init__(self, name, title, rtl, cover_model, checkers, prefix, folder):
+        self.name = name
+        self.title = title
+        self.rtl = rtl
+        self.cover_model = cover_model
+        self.checkers = checkers
+        self.prefix = prefix
+        self.folder = folder
+
+    def counted(self, path):
+        """RTL of the block's own figure."""
+        if not in_scope(path):
+            return False
+        if self.rtl:
+            return path.startswith(self.rtl)
+        return not any(path.startswith(other.rtl) for other in BLOCKS if other.rtl)
+
+    def owns(self, label):
+        """A bin or cover property of this block, by its label."""
+        if self.prefix:
+            return label.startswith(self.prefix) or label.startswith(self.rtl)
+        return not any(label.startswith(other.prefix) or label.startswith(other.rtl)
+                       for other in BLOCKS if other.prefix)
+
+
+# The baseband counts rtl/ outside rtl/aoa/. The angle-of-arrival block counts rtl/aoa/, and
+# the baseband modules that its runs instantiate are reported beside it and not counted,
+# because the baseband's own runs measure them.
+BLOCKS = [
+    Block("sfu", "baseband", "", "dv/tb/sfu_coverage.svh", "rtl/sfu_checkers.f", "", ""),
+    Block("aoa", "angle-of-arrival block", "rtl/aoa/", "dv/aoa/tb/sfu_aoa_coverage.svh",
+          "rtl/aoa/checkers.f", "aoa.", "aoa"),
+]
+
+
+def block_of(words):
+    """Runs whose file lists lie under dv/aoa/ belong to the angle-of-arrival block."""
+    if any(word.startswith("dv/aoa/") and word.endswith(".f") for word in words):
+        return BLOCKS[1]
+    return BLOCKS[0]
+
+
+def run_measured(command, log, timeout=None):
+    """Runs a command and returns its exit code, the CPU seconds of it and its children, and
+    whether the wall-clock limit stopped it."""
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT)
+    expired = []
+
+    def stop():
+        expired.append(True)
+        process.kill()
+
+    timer = threading.Timer(timeout, stop) if timeout else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    if timer:
+        timer.cancel()
+    return process.returncode, usage.ru_utime + usage.ru_stime, bool(expired)
 
 
 def split_words(words):
@@ -73,8 +152,8 @@ def build_one(key, folder, build_jobs):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode
-    return code == 0, time.time() - start, log_path
+        code, cpu, _ = run_measured(command, log)
+    return code == 0, time.time() - start, cpu, log_path
 
 
 def run_one(run, folder, build_folder):
@@ -90,17 +169,12 @@ def run_one(run, folder, build_folder):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        try:
-            code = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=int(run["timeout"])).returncode
-            note = ""
-        except subprocess.TimeoutExpired:
-            code = -1
-            note = " (wall-clock time-out)"
+        code, cpu, expired = run_measured(command, log, int(run["timeout"]))
+    note = " (wall-clock time-out)" if expired else ""
     with open(log_path, errors="replace") as log:
         text = log.read()
     passed = code == 0 and "PASS" in text and "FAIL" not in text and os.path.exists(data)
-    return passed, time.time() - start, note, log_path, data
+    return passed, time.time() - start, cpu, note, log_path, data
 
 
 def function_lines(name, function):
@@ -172,17 +246,18 @@ def in_scope(name):
     return name.startswith("rtl/") and name.endswith((".v", ".vh"))
 
 
-def bin_label(fields):
+def bin_label(fields, block):
     """Covergroup bins by group, point and bin, cover properties by source line."""
     if fields["t"] == "covergroup":
         # Verilator names the group of a class after an anonymous class of its own.
-        return re.sub(r"^.*__vlAnonCG_", "", fields["h"])
+        return block.prefix + re.sub(r"^.*__vlAnonCG_", "", fields["h"])
     return f"{fields.get('f', '')}:{fields.get('l')} {fields.get('o', '')}".strip()
 
 
-def filter_points(inputs, output, rules, problems):
-    """Keeps the RTL points outside the exclusions, summed over the inputs. A line that does
-    not parse goes to problems, since a figure built without it would be wrong."""
+def filter_points(inputs, output, rules, problems, block):
+    """Keeps the RTL points outside the exclusions, summed over the inputs, and the bins of
+    the block's covergroups and checkers. A line that does not parse goes to problems, since
+    a figure built without it would be wrong."""
     counts = {}
     kept = {}
     covers = {}
@@ -200,9 +275,15 @@ def filter_points(inputs, output, rules, problems):
                     continue
                 keys, count = match.group(1), match.group(2)
                 name = fields.get("f", "")
-                if fields["t"] in ("covergroup", "user"):
-                    label = bin_label(fields)
-                    covers[label] = covers.get(label, 0) + int(count)
+                if fields["t"] == "covergroup":
+                    if name == block.cover_model:
+                        label = bin_label(fields, block)
+                        covers[label] = covers.get(label, 0) + int(count)
+                    continue
+                if fields["t"] == "user":
+                    label = bin_label(fields, block)
+                    if block.owns(label):
+                        covers[label] = covers.get(label, 0) + int(count)
                     continue
                 if not in_scope(name) or fields.get("t") not in ("line", "branch"):
                     continue
@@ -257,9 +338,9 @@ def read_info(path, problems):
     return lines, branches
 
 
-def expected_groups():
-    """Covergroups that the top-level model declares."""
-    with open(COVER_MODEL) as handle:
+def expected_groups(block):
+    """Covergroups that the block's coverage model declares."""
+    with open(block.cover_model) as handle:
         return re.findall(r"^\s*covergroup\s+(\w+)\s*;", handle.read(), re.M)
 
 
@@ -276,17 +357,18 @@ def listed_sources(path):
     return sources
 
 
-def expected_properties():
-    """Cover properties of the bound checkers, counted in their source."""
+def expected_properties(block):
+    """Cover properties of the block's bound checkers, counted in their source."""
     count = 0
-    for name in listed_sources(CHECKERS):
+    for name in listed_sources(block.checkers):
         with open(name) as source:
             count += len(re.findall(r"\bcover\s+property\b", source.read()))
     return count
 
 
 def read_reasons(path):
-    """Reasons for bins that no run hits: a bin label, then its reason."""
+    """Reasons for bins that no run hits: a bin label, or a cover property's file:line and
+    name, then the reason."""
     reasons = {}
     if not os.path.exists(path):
         return reasons
@@ -296,19 +378,23 @@ def read_reasons(path):
             if not line:
                 continue
             label, _, reason = line.partition(" ")
+            if ":" in label:
+                # a cover property is named by its file, line and name
+                name, _, reason = reason.strip().partition(" ")
+                label = f"{label} {name}"
             if not reason.strip():
                 sys.exit(f"{path}:{number}: an unhit bin needs a reason")
             reasons[label] = reason.strip()
     return reasons
 
 
-def report_bins(covers, reasons, report, problems, whole_list, top_runs):
+def report_bins(covers, reasons, report, problems, whole_list, top_runs, block):
     """Writes every bin with its count and prints a summary per covergroup and the misses."""
     groups = defaultdict(lambda: [0, 0])
     bins = sorted(label for label in covers if ":" not in label)
     properties = sorted(label for label in covers if ":" in label)
     for label in bins:
-        group = label.split(".")[0]
+        group = label[len(block.prefix):].split(".")[0]
         groups[group][1] += 1
         groups[group][0] += 1 if covers[label] else 0
     with open(report, "w") as handle:
@@ -317,14 +403,15 @@ def report_bins(covers, reasons, report, problems, whole_list, top_runs):
             handle.write(f"{state} {covers[label]:10d}  {label}\n")
 
     if top_runs:
-        for group in expected_groups():
+        for group in expected_groups(block):
             if group not in groups:
-                problems.append(f"covergroup {group}: no bins in the coverage data")
+                problems.append(f"covergroup {group} of {block.cover_model}: no bins in the "
+                                "coverage data")
     if whole_list:
-        wanted = expected_properties()
+        wanted = expected_properties(block)
         if len(properties) < wanted:
-            problems.append(f"cover properties: {len(properties)} in the data, "
-                            f"{wanted} in the checkers")
+            problems.append(f"cover properties of {block.checkers}: {len(properties)} in the "
+                            f"data, {wanted} in the checkers")
 
     print(f"\n{'covergroup':24s} {'bins hit':>12s}")
     for group in sorted(groups):
@@ -341,11 +428,14 @@ def report_bins(covers, reasons, report, problems, whole_list, top_runs):
     unexplained = [label for label in missed if label not in reasons]
     if whole_list:
         for label in sorted(reasons):
+            if not block.owns(label):
+                continue
             if label in covers and covers[label]:
                 print(f"note: {label} is listed as never hit but was hit")
             elif label not in covers:
                 print(f"note: {label} is listed as never hit but is not in the data")
-    return sum(1 for label in bins if covers[label]), len(bins), unexplained
+    bins_hit = sum(1 for label in bins if covers[label])
+    return bins_hit, len(bins), hit, len(properties), unexplained
 
 
 def percent(hit, total):
@@ -374,15 +464,24 @@ def uncovered_ranges(lines, branches):
     return sorted(ranges, key=lambda r: (-r[0], r[1], r[2]))
 
 
-def summarize(lines, branches, report):
+def summarize(lines, branches, report, block):
+    """Lines and branches per file, per unit and in total. Files outside the block's own RTL
+    are listed after its total and not counted in it."""
     rows = []
+    shared_rows = []
     units = defaultdict(lambda: [0, 0, 0, 0])
     total = [0, 0, 0, 0]
+    shared = [0, 0, 0, 0]
     for name in sorted(set(lines) | set(branches)):
         line_table = lines.get(name, {})
         branch_table = branches.get(name, {})
         figures = [sum(1 for c in line_table.values() if c), len(line_table),
                    sum(1 for c in branch_table.values() if c), len(branch_table)]
+        if not block.counted(name):
+            for index in range(4):
+                shared[index] += figures[index]
+            shared_rows.append((name, figures))
+            continue
         parts = name.split("/")
         unit = parts[1] if len(parts) > 2 else "top"
         for index in range(4):
@@ -402,28 +501,52 @@ def summarize(lines, branches, report):
     out += ["", header]
     out += [line_for(unit, figures) for unit, figures in sorted(units.items())]
     out += [line_for("total", total)]
+    if shared_rows:
+        out += ["", f"baseband modules in these runs, not counted above {'':7s}"
+                    f"{'lines':>12s}   {'branches':>20s}"]
+        out += [line_for(name, figures) for name, figures in shared_rows]
+        out += [line_for("shared", shared)]
     with open(report, "w") as handle:
         handle.write("\n".join(out) + "\n")
     return out, total
 
 
-def build_and_run(args, runs, builds, failed, data_files):
-    """Builds in parallel and starts the runs of each build as soon as it is built."""
+def build_order(key):
+    """The largest builds first: the baseband's top level, the system, then the others."""
+    files = key[1]
+    if "dv/tb.f" in files:
+        return 0
+    if "dv/aoa/system.f" in files:
+        return 1
+    if "dv/aoa/tb.f" in files:
+        return 2
+    return 3
+
+
+def build_and_run(args, runs, builds, failed, data_files, cost):
+    """Builds in parallel and starts the runs of each build as soon as it is built. The CPU
+    time and the finish of each block go to cost."""
     build_root = os.path.join(args.build, "builds")
-    build_jobs = 3
+    # each build's compiler runs up to three jobs, within --jobs
+    build_jobs = max(1, min(3, args.jobs // 2))
     passed = 0
     start = time.time()
+    owner = {}
+    for run in runs:
+        owner[run["key"]] = run["block"]
     with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as build_pool, \
             ThreadPoolExecutor(max_workers=args.jobs) as run_pool:
-        # the top-level bench first, since it is the largest build
-        order = sorted(builds, key=lambda k: k[0] != "tb" or "dv/tb.f" not in k[1])
+        order = sorted(builds, key=build_order)
         pending = {build_pool.submit(build_one, key, os.path.join(build_root, builds[key]),
                                      build_jobs): key for key in order}
         started = {}
         for future in as_completed(pending):
             key = pending[future]
-            ok, seconds, log_path = future.result()
+            ok, seconds, cpu, log_path = future.result()
             label = builds[key]
+            block = owner[key].name
+            cost[block]["build"] += cpu
+            cost[block]["end"] = time.time() - start
             print(f"{'BUILT' if ok else 'BUILD FAIL':20s} {label:36s} {seconds:7.1f} s  "
                   f"{' '.join(key[3])}", flush=True)
             if not ok:
@@ -441,17 +564,71 @@ def build_and_run(args, runs, builds, failed, data_files):
 
         for future in as_completed(started):
             run = started[future]
-            ok, seconds, note, log_path, data = future.result()
+            ok, seconds, cpu, note, log_path, data = future.result()
+            block = run["block"].name
+            cost[block]["run"] += cpu
+            cost[block]["end"] = time.time() - start
             known = not ok and run.get("known") == "1"
             state = "PASS" if ok else "FAIL (known issue)" if known else "FAIL"
             print(f"{state:20s} {run['name']:36s} {seconds:7.1f} s{note}  {log_path}", flush=True)
             if ok:
                 passed += 1
-                data_files.append(data)
+                data_files.append((run["block"], data))
             elif not known:
                 failed.append(f"run {run['name']} ({log_path})")
     print(f"builds and runs took {time.time() - start:.0f} s", flush=True)
     return passed
+
+
+def report_block(block, inputs, rules, reasons, args, whole_list, top_runs, failed):
+    """Merges one block's data and prints its figures. Returns the verdict line and whether
+    the block is under the target."""
+    folder = os.path.join(args.build, block.folder)
+    os.makedirs(folder, exist_ok=True)
+    merged = os.path.join(folder, "merged.dat")
+    info = os.path.join(folder, "rtl.info")
+    annotated = os.path.join(folder, "annotated")
+    summary = os.path.join(folder, "summary.txt")
+    shutil.rmtree(annotated, ignore_errors=True)
+    problems = []
+    print(f"\n{block.title}: {len(inputs)} runs merged")
+    covers = filter_points(inputs, merged, rules, problems, block)
+    for command in (["verilator_coverage", "--write-info", info, merged],
+                    ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged]):
+        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode:
+            failed.append(" ".join(command))
+    lines, branches = read_info(info, problems)
+    table, total = summarize(lines, branches, summary, block)
+    print("\n".join(table))
+    if not total[1] or not total[3]:
+        problems.append(f"{block.title}: no line or no branch figure in the merged data")
+
+    own_lines = {name: table for name, table in lines.items() if block.counted(name)}
+    own_branches = {name: table for name, table in branches.items() if block.counted(name)}
+    with open(os.path.join(folder, "uncovered.txt"), "w") as handle:
+        for count, name, first, last in uncovered_ranges(own_lines, own_branches):
+            handle.write(f"{name}:{first}-{last}  {count} lines\n")
+
+    # Functional bins are reported, each hit or not, and not gated, because a run of a few
+    # tests leaves most of them unhit. Missing or unparsed data fails.
+    bins_hit, bins_total, properties_hit, properties, unexplained = report_bins(
+        covers, reasons, os.path.join(folder, "cover_points.txt"), problems, whole_list,
+        top_runs, block)
+    failed += problems
+
+    line_share = percent(total[0], total[1])
+    branch_share = percent(total[2], total[3])
+    low = [what for what, share in (("lines", line_share), ("branches", branch_share))
+           if share < args.min]
+    scope = block.rtl or "rtl/"
+    verdict = (f"{block.title} {scope}: lines {line_share:.1f} % ({total[0]}/{total[1]}), "
+               f"branches {branch_share:.1f} % ({total[2]}/{total[3]}), covergroup bins "
+               f"{bins_hit}/{bins_total} and cover properties {properties_hit}/{properties} hit, "
+               f"{len(unexplained)} unhit without a reason in {args.reasons}")
+    if low:
+        verdict += f" ({' and '.join(low)} under {args.min:.0f} %)"
+    print(f"annotated sources in {annotated}, summary in {summary}")
+    return verdict, bool(low)
 
 
 def main():
@@ -460,11 +637,13 @@ def main():
     parser.add_argument("--build", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--group", action="append")
+    parser.add_argument("--block", action="append", choices=[b.name for b in BLOCKS],
+                        help="measure only this block's runs (sfu or aoa)")
     parser.add_argument("--only", action="append")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--reasons", default="dv/coverage/unhit_bins.txt")
     parser.add_argument("--all", action="store_true",
-                        help="build every top-level parameter set, not only those of TOP_SETS")
+                        help="build every parameter set, not only those of TOP_SETS and AOA_SETS")
     parser.add_argument("--report-only", action="store_true",
                         help="merge the data that the last runs left, without building or running")
     parser.add_argument("--min", type=float, default=90.0,
@@ -475,8 +654,12 @@ def main():
     rules = read_exclusions(args.exclusions)
     reasons = read_reasons(args.reasons)
     runs = parse_list(args.list)
-    groups = args.group or ["unit", "top"]
+    groups = args.group or ["unit", "top", "aoa"]
     runs = [r for r in runs if r["group"] in groups]
+    for run in runs:
+        run["block"] = block_of(run["words"])
+    if args.block:
+        runs = [r for r in runs if r["block"].name in args.block]
     if args.only:
         runs = [r for r in runs if r["name"] in args.only]
     if not runs:
@@ -488,7 +671,9 @@ def main():
     for run in runs:
         files, sources, params, plusargs = split_words(run["words"])
         key = (run["top"], tuple(files), tuple(sources), tuple(sorted(params)))
-        if run["group"] == "top" and not args.all and key[3] not in TOP_SETS:
+        if not args.all and run["group"] == "top" and key[3] not in TOP_SETS:
+            continue
+        if not args.all and run["block"] is BLOCKS[1] and (key[0], key[3]) not in AOA_SETS:
             continue
         selected.append(run)
         digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
@@ -499,72 +684,61 @@ def main():
     failed = []
     data_files = []
     passed = 0
+    cost = {block.name: {"build": 0.0, "run": 0.0, "end": 0.0} for block in BLOCKS}
+    begin = time.time()
     if args.report_only:
         for run in runs:
             data = os.path.join(args.build, "runs", run["name"], "coverage.dat")
             if os.path.exists(data):
-                data_files.append(data)
+                data_files.append((run["block"], data))
                 passed += 1
     else:
-        passed = build_and_run(args, runs, builds, failed, data_files)
+        passed = build_and_run(args, runs, builds, failed, data_files, cost)
 
-    # merge, keeping only the RTL outside the exclusions
-    merged = os.path.join(args.build, "merged.dat")
-    info = os.path.join(args.build, "rtl.info")
-    annotated = os.path.join(args.build, "annotated")
-    summary = os.path.join(args.build, "summary.txt")
     if not data_files:
         print("coverage: FAIL, no run produced coverage data")
         return 1
-    shutil.rmtree(annotated, ignore_errors=True)
-    problems = []
-    covers = filter_points(data_files, merged, rules, problems)
+    whole_list = not args.only and not args.group and not args.block
+    verdicts = []
+    low = False
+    for block in BLOCKS:
+        mine = [run for run in runs if run["block"] is block]
+        if not mine:
+            continue
+        inputs = [data for owner, data in data_files if owner is block]
+        if not inputs:
+            failed.append(f"{block.title}: no run produced coverage data")
+            continue
+        top_runs = any(run["group"] in ("top", "aoa") for run in mine)
+        verdict, under = report_block(block, inputs, rules, reasons, args, whole_list, top_runs,
+                                      failed)
+        verdicts.append(verdict)
+        low = low or under
+    measured = [block for block in BLOCKS if any(run["block"] is block for run in runs)]
     for rule in rules:
-        if not rule["used"]:
+        if not rule["used"] and (whole_list or any(block.rtl and block.counted(rule["file"])
+                                                   for block in measured)):
             print(f"warning: {rule['where']}: exclusion matches no coverage point")
-    for command in (["verilator_coverage", "--write-info", info, merged],
-                    ["verilator_coverage", "--annotate", annotated, "--annotate-min", "1", merged]):
-        if subprocess.run(command, stdout=subprocess.DEVNULL).returncode:
-            failed.append(" ".join(command))
-    lines, branches = read_info(info, problems)
-    table, total = summarize(lines, branches, summary)
-    print("\n".join(table))
-    if not total[1] or not total[3]:
-        problems.append("no line or no branch figure in the merged data")
 
-    with open(os.path.join(args.build, "uncovered.txt"), "w") as handle:
-        for count, name, first, last in uncovered_ranges(lines, branches):
-            handle.write(f"{name}:{first}-{last}  {count} lines\n")
-
-    # Functional bins are reported, each hit or not, and not gated, because a run of a few
-    # tests leaves most of them unhit. Missing or unparsed data fails.
-    top_runs = any(run["group"] == "top" for run in runs)
-    bins_hit, bins_total, unexplained = report_bins(
-        covers, reasons, os.path.join(args.build, "cover_points.txt"), problems,
-        not args.only and not args.group, top_runs)
-    failed += problems
-
-    line_share = percent(total[0], total[1])
-    branch_share = percent(total[2], total[3])
-    low = [what for what, share in (("lines", line_share), ("branches", branch_share))
-           if share < args.min]
+    print()
     for item in failed:
         print(f"failed: {item}")
-    print(f"annotated sources in {annotated}, summary in {summary}")
     if skipped:
-        print(f"{skipped} top-level runs of other parameter sets left out (--all runs them)")
+        print(f"{skipped} runs of other parameter sets left out (--all runs them)")
     if args.report_only:
         print(f"{passed} runs merged again, none run")
     else:
         print(f"{passed} passed, {len(failed)} failed")
-    print(f"covergroup bins {bins_hit}/{bins_total} hit, {len(unexplained)} unhit without a "
-          f"reason in {args.reasons}")
+        for block in BLOCKS:
+            spent = cost[block.name]
+            if spent["build"] or spent["run"]:
+                print(f"{block.title}: CPU time {(spent['build'] + spent['run']) / 60:.1f} min "
+                      f"(builds {spent['build'] / 60:.1f}, runs {spent['run'] / 60:.1f}), "
+                      f"last run done after {spent['end'] / 60:.1f} min")
+        print(f"wall time {(time.time() - begin) / 60:.1f} min on {args.jobs} jobs")
     verdict = "PASS" if not failed and not low else "FAIL"
-    reasons = ""
-    if low:
-        reasons = f" ({' and '.join(low)} under {args.min:.0f} %)"
-    print(f"coverage {verdict}: RTL lines {line_share:.1f} % ({total[0]}/{total[1]}), "
-          f"branches {branch_share:.1f} % ({total[2]}/{total[3]}){reasons}")
+    for line in verdicts:
+        print(f"coverage {verdict}: {line}")
     return 0 if verdict == "PASS" else 1
 
 
