@@ -141,7 +141,8 @@ calls it.
 | `make test-aoa` | the angle-of-arrival block's top-level runs alone |
 | `make formal` | the engine's bank-conflict and pass-order proofs |
 | `make mutants` | the 68 deliberate test bugs of `dv/mutants/mutants.tsv` (38 of the baseband and 30 of the angle-of-arrival block), each on a copy of the tree, and the proofs of those that cannot change an output |
-| `make coverage` | line and branch coverage of `rtl/` and every covergroup bin of the top-level testbench, with Verilator |
+| `make coverage` | line and branch coverage and every covergroup bin of both blocks, each measured on its own runs, with Verilator |
+| `make coverage-aoa` | the angle-of-arrival block's share of `make coverage` alone |
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
 | `make accuracy-aoa` | the angle-of-arrival block's 1,000-frame angle-accuracy target over ten seeds |
 | `make accuracy-aoa-two-path` | the same frames on the two-path channel, reported without a target |
@@ -173,6 +174,7 @@ accumulator) unless a size is given.
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
 | Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 128 cycles | `make test` (`predict_latency_*`) |
 | Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
+| `sfu_aoa` line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 99 of 107 covergroup bins and 18 of 19 cover properties, each miss with its reason in `doc/coverage.rst` | `make coverage-aoa` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 67 ps (layout estimate), worst +47 ps before repair | `make synth` |
@@ -302,6 +304,8 @@ Ranging baseband:
   cycles before.
 - `make coverage` builds five of the top-level parameter sets to stay near
   ten minutes; `python3 dv/scripts/coverage.py --all` builds every set.
+  Of the angle-of-arrival block it builds nine of 45 sets, which reach every
+  line and branch that all of them reach, in 22 CPU-minutes against 81.
 
 Angle-of-arrival block:
 
@@ -343,3 +347,12 @@ Angle-of-arrival block:
   met by samples all at −512, which no usable code gives.
 - The equivalence jobs of the block run with the checker's glitch rule on
   clocks and clears off, as the baseband's do.
+- `make coverage` fails on two of the block's runs, which pass in
+  `make test`. Verilator draws other frames from the same seed, and in
+  `aoa_two_path_n1024_w32` the drift of a frame whose reflection is 6 dB
+  above the first path misses its bound (−335,581 against an ideal
+  −343,597, bound 5,927), while in `aoa_random_n256_w16` a clean
+  19-symbol frame at −20 ppm and 20 dB ends as `LOST_LOCK`. The block's
+  coverage figures are met without them. `aoa_random_n1024_w64` and the
+  unit runs `aoa_acq_n256_w16` and `aoa_acq_n1024_noise25` fail the same
+  way, on drift bounds, but only `--all` builds them.
