@@ -79,6 +79,28 @@ module sfu_aoa_angle_checker #(
   a_push_bound :
   assert property (@(posedge clk) disable iff (!rst_n) waited <= LATENCY_MAX);
 
+  // With the OK end in before done, the push comes W + 63 cycles after done
+  // for a frame with a path and W + 11 for one without.
+  logic timed;
+  int since_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      timed <= 1'b0;
+      since_done <= 0;
+    end else begin
+      if (aoa_result_push || host_rx_reset || error_end) timed <= 1'b0;
+      else if (aoa_xprod_done && ok_end_in) timed <= 1'b1;
+      since_done <= aoa_xprod_done ? 1 : since_done + 1;
+    end
+  end
+
+  a_push_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    aoa_result_push && timed |-> since_done == WINDOW + 63 || since_done == WINDOW + 11);
+  a_push_time_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) timed |-> since_done <= WINDOW + 63);
+
   // the product unit hands over one frame at a time
   a_one_frame :
   assert property (@(posedge clk) disable iff (!rst_n) aoa_xprod_done |-> !products_in);

@@ -25,7 +25,10 @@ module sfu_aoa_taps_checker #(
     taps_slip,
     taps_take_slip,
     taps_fresh_s1,
-    taps_close_s1
+    taps_close_s1,
+    taps_pending,
+    taps_code,
+    host_code
 );
 
   localparam ACC_WIDTH = 20;
@@ -58,6 +61,9 @@ module sfu_aoa_taps_checker #(
   input logic taps_take_slip;
   input logic taps_fresh_s1;
   input logic taps_close_s1;
+  input logic taps_pending;
+  input logic [CODE_W-1:0] taps_code;
+  input logic [CODE_W-1:0] host_code;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -175,6 +181,36 @@ module sfu_aoa_taps_checker #(
   assert property (taps_fresh_s1 |-> $past(taps_close_s1 || taps_restart))
   else $error("adders restarted inside a period");
 
+  // chip copy
+  // In the cycle that adds offsets 4m to 4m + 3, entry j of the copy holds
+  // chip m - j of the code, so every tap meets the chip of its own lag.
+  logic [LOG2N-1:0] taps_waiting_offset;
+  logic taps_turned;
+  logic [LOG2N-3:0] taps_turn_chip;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taps_waiting_offset <= '0;
+      taps_turned <= 1'b0;
+      taps_turn_chip <= '0;
+    end else begin
+      taps_turned <= (taps_use0 && taps_offset0[1:0] == 2'd0) || (taps_pending && !taps_restart);
+      taps_turn_chip <= (taps_use0 && taps_offset0[1:0] == 2'd0) ? taps_offset0[LOG2N-1:2] :
+          taps_waiting_offset[LOG2N-1:2];
+      if (taps_use1 && taps_offset1[1:0] == 2'd0) taps_waiting_offset <= taps_offset1;
+    end
+  end
+
+  for (genvar tap = 0; tap < WINDOW + AOA_NOISE_TAPS; tap++) begin : g_chip
+    localparam ENTRY = ((tap < WINDOW) ? tap : AOA_NOISE_LAG + tap - WINDOW) / 4;
+    wire [LOG2N-3:0] chip = taps_turn_chip - (LOG2N - 2)'(ENTRY);
+
+    a_chip_copy :
+    assert property (taps_turned |-> taps_code[2*ENTRY+:2] == host_code[2*chip+:2])
+    else $error("tap %0d reads chip %b, the code has %b", tap, taps_code[2*ENTRY+:2],
+        host_code[2*chip+:2]);
+  end
+
   // stop
   a_idle_after_stop :
   assert property (aoa_acq_stop |=> !taps_active)
@@ -211,5 +247,8 @@ bind sfu_aoa_taps sfu_aoa_taps_checker #(
     .taps_slip(taps_slip),
     .taps_take_slip(taps_take_slip),
     .taps_fresh_s1(taps_fresh_s1),
-    .taps_close_s1(taps_close_s1)
+    .taps_close_s1(taps_close_s1),
+    .taps_pending(taps_pending),
+    .taps_code(taps_code),
+    .host_code(host_code)
 );

@@ -21,7 +21,9 @@ module sfu_aoa_xprod_checker #(
     xprod_first,
     xprod_period_end_s7,
     xprod_lane_noise,
-    xprod_lane_sat
+    xprod_lane_sat,
+    xprod_window_update_s7,
+    xprod_group_s7
 );
 
   localparam ACC_WIDTH = 20;
@@ -55,6 +57,8 @@ module sfu_aoa_xprod_checker #(
   input logic xprod_period_end_s7;
   input logic [MULS-1:0] xprod_lane_noise;
   input logic [MULS-1:0] xprod_lane_sat;
+  input logic xprod_window_update_s7;
+  input logic [$clog2(GROUPS)-1:0] xprod_group_s7;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -137,6 +141,34 @@ module sfu_aoa_xprod_checker #(
   assert property (|xprod_lane_noise |-> !xprod_period_end_s7)
   else $error("noise and window updates in one cycle");
 
+  // The marker period's products are in the sums JD + T + 7 cycles after
+  // its close, and closes come further apart than that.
+  a_done_latency :
+  assert property (aoa_xprod_done |-> xprod_since_close == AOA_JUDGE_DELAY + SCHEDULE + 7)
+  else $error("done %0d cycles after the close", xprod_since_close);
+
+  // Rings
+  // A multiplier's ring turns once per update, so the tap updated must be
+  // the one at the head, and every ring is back in tap order at a close.
+  for (genvar lane = 0; lane < MULS; lane++) begin : g_ring
+    localparam ENTRIES = (WINDOW - lane + MULS - 1) / MULS;
+    wire real_tap = lane + MULS * int'(xprod_group_s7) < WINDOW;
+    int turn;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) turn <= 0;
+      else if (xprod_window_update_s7 && real_tap) turn <= (turn == ENTRIES - 1) ? 0 : turn + 1;
+    end
+
+    a_ring_head :
+    assert property (xprod_window_update_s7 && real_tap |-> int'(xprod_group_s7) == turn)
+    else $error("lane %0d updated group %0d with ring turn %0d", lane, xprod_group_s7, turn);
+
+    a_ring_home :
+    assert property (aoa_taps_close |-> turn == 0)
+    else $error("lane %0d ring left at turn %0d", lane, turn);
+  end
+
   // done only after a judged last period
   a_done_pulse :
   assert property (aoa_xprod_done |=> !aoa_xprod_done)
@@ -179,5 +211,7 @@ bind sfu_aoa_xprod sfu_aoa_xprod_checker #(
     .xprod_first(xprod_first),
     .xprod_period_end_s7(xprod_period_end_s7),
     .xprod_lane_noise(xprod_lane_noise),
-    .xprod_lane_sat(xprod_lane_sat)
+    .xprod_lane_sat(xprod_lane_sat),
+    .xprod_window_update_s7(xprod_window_update_s7),
+    .xprod_group_s7(xprod_group_s7)
 );
