@@ -1,15 +1,16 @@
 Formal proofs
 =============
 
-The correlation engine is the one unit whose correctness rests on a static
-schedule, so it is the one we prove formally. Sixteen banks are read and
+In the baseband, the correlation engine is the one unit whose correctness
+rests on a static schedule, so it is the one we prove formally. Sixteen banks are read and
 written every cycle in place, each pass reads what the previous pass wrote,
 and the sequencer leaves just enough idle cycles between passes for the
 butterfly pipeline to drain. A slip in that schedule corrupts the CIR only
 at some sizes and only for some points, which is easy to miss in
 simulation. The proofs run SymbiYosys on the RTL at N = 64, 128 and 256,
 and every property also runs as a concurrent assertion in the simulator at
-N = 256, 512 and 1,024.
+N = 256, 512 and 1,024. The angle-of-arrival block adds proofs of four of
+its units, described after the engine's.
 
 ``make formal`` runs ``dv/formal/run.sh``, which runs every task of every
 ``.sby`` file in ``dv/formal`` into ``build/formal`` and prints one line per
@@ -144,13 +145,197 @@ from 256 up by the same assertion of the simulation checker in ``make test``
 (``fft_unit_256``, ``fft_unit_512`` and ``fft_unit_1024``), whose testbench
 also prints the frame column.
 
+Angle-of-arrival block
+----------------------
+
+In ``sfu_aoa`` we prove the parts where a simulation run is least likely to
+reach the case that breaks them: the result FIFO under arbitrary host
+traffic, the period counting of the tap unit under slips, the ring of sums
+in the cross products, and the latency from the marker period to the result
+push. Each unit runs alone at the smallest build, N = 256 and W = 16, under
+a formal top in ``dv/formal`` that drives its inputs freely within the rules
+of ``aoa_design.rst``. Where we can, the properties compare the unit with a
+reference kept by the top, not with the unit's own counters.
+
+Result FIFO
+~~~~~~~~~~~
+
+``aoa_fifo.sby`` runs ``sfu_aoa_host_fifo`` at depths 2 and 4 with push, pop
+and flush free in every cycle, together or alone, and entries of any
+content. The entry width is a constant of the block, not a parameter, so the
+entries stay 320 bits wide and the solver drops the bits that reach no
+assertion. The harness ``sfu_aoa_fifo_props.sv`` is bound into the FIFO and
+counts the entries and drops itself, with the flush first, then the pop,
+then the push, which is kept when a slot is free.
+
+One push, picked by the solver, carries a set top bit, and every other push
+a clear one. The harness notes how many entries are ahead of it when it is
+kept and counts them down with the pops. The head must show the tracked
+entry exactly when none is ahead of it, with word 0 (status, tag and S) as
+pushed, and never again after its pop or a flush. Because the tracked push
+is arbitrary, every entry comes out in push order and exactly once. A push
+that finds no room must be counted, and the drop count must equal the
+harness's count in every cycle, saturation included. abc pdr proves both
+depths without a bound.
+
+Periods and tap sums
+~~~~~~~~~~~~~~~~~~~~
+
+``aoa_taps.sby`` runs ``sfu_aoa_taps`` with free samples, a free code that
+stays fixed (the code guard keeps it so during a frame), and free period
+starts, start lanes, stops and slips. The slip keeps to the contract of
+acquisition: a legal code, held in the last eight cycles before the
+boundary and in the boundary's own cycle. The top ``sfu_aoa_taps_formal.sv``
+places the bases itself. The sample at offset N + slip from the base of
+period s is the base of period s + 1, so a slip of +1 leaves one sample in no
+period and a slip of -1 ends the period one sample early, at N - 2.
+
+From these bases the top predicts which lag class each sample reaches and
+when. A sample reaches the adders of its class in the next cycle, and a
+lane-1 sample at a multiple of four waits one cycle more. It then asserts
+that every one of the 2W + 8 adders of each antenna adds, in every cycle,
+exactly the reference sample of its class times the chip of that sample's
+distance from the base, or nothing. With the close two cycles after a
+period's last sample and the restart of the adders in the cycle after a
+close, each held tap is exactly h_X(s, k) of the specification. A slip
+therefore moves the base by one sample and never moves a sum to another
+tap.
+
+The ``period`` and ``terms`` tasks are proved without a bound by k-induction
+(yosys-smtbmc with yices at depth 4, and with bitwuzla at depth 2, which
+closes in under two minutes where yices had not finished in 20). Induction needs
+helper assertions, named ``h_*``, that tie the unit's offset, slip, period
+count, waiting sample and code copy to the reference. They are asserted like
+the properties, so a wrong helper fails the task. A fault in the unit then
+usually shows as a failed induction, reported as ``UNKNOWN``, whose trace
+starts from an unreachable state. The same harness in mode bmc to about 270
+cycles gives a real trace.
+
+The ``runs`` task shows that a run of the adders, from a restart to a
+close, holds samples of one period only and all of them. Counting them needs
+an invariant across a whole period, so this task is bounded: 262 cycles from
+a start in the first cycle after the reset, with a free lane and free slips,
+which reaches the close of period 1.
+
+Cross products
+~~~~~~~~~~~~~~
+
+``aoa_xprod.sby`` runs ``sfu_aoa_xprod`` with the taps side free within its
+contract. Closes come at least N/2 - 1 cycles apart (a period of N - 1
+samples), and the holding bank and the period number are loaded with the
+close and held until the next one. Judgments of any period, ends of any
+status and the read address are free in every cycle. One window tap, picked
+once by the solver, is watched. JD is 38 and the schedule T is 64 cycles.
+
+The ``done`` task asserts that ``aoa_xprod_done`` comes exactly JD + T + 7 =
+109 cycles after the close of a period that was judged as the marker period
+within JD - 1 cycles, in a frame that no error has ended, and at no other
+time. It also follows the watched tap through its multiplier's ring of sums.
+Only an update of the watched tap may rewrite its slot, and the ring is back
+in tap order at every close and at done. The bound of 240 cycles holds two
+periods with their products.
+
+The ``sums`` task checks the data. Closes come every N/2 - 1 cycles from
+cycle 1, and every tap of every period holds values of its own, so a
+product that lands on the wrong tap or in the wrong period changes a sum.
+The top adds the watched tap's P = a_B·conj(a_A), E_A and E_B of each summed
+period with saturation, writing at the first judged period of a frame, and
+the read port must return these sums after each close and at done. The
+unit keeps its real multipliers and adders. With free operand values the
+solver had not closed the first comparison within ten minutes, even with a
+stand-in for the multiplier, which is why the values are fixed. The bound of 240 cycles
+covers a period that writes the sums and one that adds to them.
+
+Angle unit
+~~~~~~~~~~
+
+``aoa_angle.sby`` runs ``sfu_aoa_angle`` with free sums on the read port,
+noise floor, saturation flag, configuration, tag, receive-path resets,
+calibration requests and ends. As in the block, a frame's OK end comes
+before its done, because it comes with the marker judgment, and the next
+done comes at least N/2 + JD cycles after the previous push or abort. The
+entry must then be pushed exactly W + 63 cycles after done when a path is
+found and W + 11 cycles after it when none is (79 and 27 at W = 16), and a
+frame never waits longer. The bound of 100 cycles holds one frame whose done
+comes in the first 21 cycles. A push or an abort returns the unit to the
+same idle state, apart from the calibration, so we take one frame as
+representative, but the proof does not show it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Property
+     - Task
+     - Simulation assertion
+   * - FIFO order and single delivery (``a_track_head``, ``a_track_word``,
+       ``a_track_place``, ``a_empty_head``)
+     - ``aoa_fifo``
+     - ``sfu_aoa_host_checker``: ``a_fifo_order`` against a shadow FIFO
+   * - FIFO level, flags, acceptance and drops (``a_level``, ``a_flags``,
+       ``a_accept``, ``a_drop_count``)
+     - ``aoa_fifo``
+     - ``sfu_aoa_host_checker``: ``a_fifo_count``, ``a_fifo_flags``,
+       ``a_no_push_lost``
+   * - Samples taken at the reference offsets (``a_take``, ``a_offset0``,
+       ``a_offset1``)
+     - ``aoa_taps_period``
+     - ``sfu_aoa_taps_checker``: ``a_base_step``, ``a_period_samples``
+   * - Close two cycles after a period's last sample, with its number
+       (``a_close_time``, ``a_close_period``), restart after a close
+       (``a_fresh``)
+     - ``aoa_taps_period``
+     - ``sfu_aoa_taps_checker``: ``a_close_after_end``,
+       ``a_close_from_end``, ``a_period_order``, ``a_fresh_at_boundary``
+   * - Adder terms, sample and chip (``a_term``)
+     - ``aoa_taps_terms``
+     - ``sfu_aoa_taps_checker``: ``a_chip_copy``
+   * - One period per run of the adders (``a_one_period``,
+       ``a_close_whole``)
+     - ``aoa_taps_runs``
+     - ``sfu_aoa_taps_checker``: ``a_hold_stable``, ``a_fresh_at_boundary``
+   * - Close to done (``a_done_time``, ``a_done_bound``)
+     - ``aoa_xprod_done``
+     - ``sfu_aoa_xprod_checker``: ``a_done_latency``, ``a_done_after_last``
+   * - Ring of sums (``a_ring_owner``, ``a_ring_order``)
+     - ``aoa_xprod_done``
+     - ``sfu_aoa_xprod_checker``: ``a_ring_head``, ``a_ring_home``
+   * - Sums of a tap (``a_sums``)
+     - ``aoa_xprod_sums``
+     - none, the unit testbench compares every sum with its reference
+   * - Done to push (``a_push_time``, ``a_push_bound``)
+     - ``aoa_angle``
+     - ``sfu_aoa_angle_checker``: ``a_push_time``, ``a_push_time_bound``,
+       ``a_push_bound``
+
+The checkers run in the unit testbenches of the taps and cross products at
+every accepted build (``aoa_xprod_*`` and ``aoa_taps_*``) and of the angle
+unit at W = 16, 32 and 64 (``aoa_angle_unit*``, ``aoa_cal_unit*``).
+
+The proofs were seen to fail on faulty copies of the units. With the next
+read pointer left on the write pointer after a flush, ``a_track_head`` fails
+in cycle 5, and with the head loaded only on a taken pop, ``a_empty_head``
+fails. With the short last offset taken for a slip of +1 instead of -1, with
+the slip taken at offset N - 2 instead of N - 9, or with the sample after a
++1 slip kept, the ``period`` task fails, and in mode bmc the first of these
+fails ``a_offset1`` and ``a_take`` in cycle 129. With every tap reading the
+code entry after its own, ``a_term`` fails in the ``terms`` task. With the
+products started one cycle early, ``a_done_time`` fails in cycle 110. With the ring's head read from its tail, which
+adds each tap to its neighbour's sum, ``a_sums`` fails in cycle 239 while
+the ring properties still hold. With the normalization one stage shorter,
+the angle task fails in cycle 81. A drop count that wraps instead of
+saturating was not found by abc pdr within 15 minutes, because it needs
+65,536 drops.
+
 Runs
 ----
 
 The schedule proofs are bounded, while the bank groups are proved without a
 bound. The run times were measured with two tasks at a time
-(``JOBS=2 make formal``) on shared cores, and the whole run took about
-6 minutes.
+(``JOBS=2 make formal``) on shared cores, and the engine's tasks took about
+6 minutes. The angle block's tasks were measured the same way on a busier
+machine, where the engine's free tasks took about 1.5 times the figures
+below, and the whole run then took 17 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -201,6 +386,46 @@ bound. The run times were measured with two tasks at a time
      - abc bmc3
      - 78 cycles, free inputs
      - 197 s
+   * - ``aoa_fifo_d2``
+     - 256
+     - abc pdr
+     - unbounded, FIFO_DEPTH = 2
+     - 12 s
+   * - ``aoa_fifo_d4``
+     - 256
+     - abc pdr
+     - unbounded, FIFO_DEPTH = 4
+     - 50 s
+   * - ``aoa_taps_period``
+     - 256
+     - smtbmc yices
+     - unbounded, k-induction at depth 4
+     - 2 s
+   * - ``aoa_taps_terms``
+     - 256
+     - smtbmc bitwuzla
+     - unbounded, k-induction at depth 2
+     - 84 s
+   * - ``aoa_taps_runs``
+     - 256
+     - abc bmc3
+     - 262 cycles, one start
+     - 192 s
+   * - ``aoa_xprod_done``
+     - 256
+     - abc bmc3
+     - 240 cycles, free inputs
+     - 186 s
+   * - ``aoa_xprod_sums``
+     - 256
+     - abc bmc3
+     - 240 cycles, fixed closes and tap values
+     - 319 s
+   * - ``aoa_angle``
+     - 256
+     - abc bmc3
+     - 100 cycles, one frame
+     - 72 s
 
 The scripted tasks commit a code in cycle 1 and offer frames back to back
 from cycle 3, with no memory hold and no CIR read. The spectrum run starts
@@ -247,3 +472,21 @@ crossbars and lanes. The CIR read port between runs, the accumulator
 handshake and the frame control states are checked only by
 ``sfu_fft_checker`` in simulation. Sizes above 256 are checked only by the
 simulation assertions.
+
+In the angle-of-arrival block, the proofs of the FIFO and of the tap unit's
+periods and adder terms hold without a bound, and the others are bounded:
+the runs of the adders to 262 cycles from one start, the cross products to
+two periods and the angle unit to one frame. Everything runs at N = 256 and
+W = 16, and the other builds are checked only by the simulation assertions.
+The FIFO proof compares only the tracked entry's top bit and word 0, and
+the other bits travel through the same registers.
+
+The sums proof follows fixed tap values through fixed close times. It shows
+that each tap's sums are built from its own products in every summed
+period, but not the arithmetic for every value, no sum saturates, and the
+noise sums and the floor are not followed. The unit testbench compares every
+sum, saturated ones included, with its reference. The angle proof checks
+the time of the push, not the entry, whose fields the angle unit's testbench
+compares. When it fails, abc reports the failing cycle, but
+``yosys-witness`` could not convert that trace for this model, so the task
+ends as ``ERROR`` rather than ``FAIL``, with the cycle in its log.

@@ -66,7 +66,7 @@ The specification of the ports and registers is `doc/interface.rst`, and
 | `dv/unit/` | unit testbenches |
 | `dv/models/` | channel, ADC, remote device and pulse shaper models in C |
 | `dv/aoa/models/` | reference model of the angle-of-arrival block's results in C |
-| `dv/formal/` | SymbiYosys proofs of the correlation engine's schedule |
+| `dv/formal/` | SymbiYosys proofs of the correlation engine's schedule and of the angle-of-arrival block's FIFO, tap correlators, cross products and result latency |
 | `dv/mutants/` | the mutant table, its draw and run scripts and the equivalence proofs |
 | `dv/gl/` | gate-level testbench wrappers |
 | `dv/tests/cases/` | test inputs the project generates |
@@ -89,7 +89,7 @@ calls it.
 | `make lint` | Verilator `-Wall` and slang on the default build and the seven builds of the top-level sweep |
 | `make elab` | synthesis reads the whole design of each of those builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | the unit and top-level runs of `dv/tests.txt`, directed and constrained-random, in parallel |
-| `make formal` | the engine's bank-conflict and pass-order proofs |
+| `make formal` | the engine's bank-conflict and pass-order proofs, and the angle block's FIFO, period, sum and latency proofs (`doc/formal.rst`) |
 | `make mutants` | the 38 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree, and the proofs of those that cannot change an output |
 | `make coverage` | line and branch coverage of `rtl/` and every covergroup bin of the top-level testbench, with Verilator |
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
@@ -120,6 +120,7 @@ accumulator) unless a size is given.
 | Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
+| Angle block: FIFO order and drops, tap periods and sums, cross-product rings and sums, close-to-done and done-to-push times | proved at N = 256, W = 16 | FIFO (depths 2 and 4), tap periods and adder terms unbounded, adder runs to 262 cycles, cross products to 240 (two periods), angle unit to 100 (one frame) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 67 ps (layout estimate), worst +47 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +259.8 ps and hold +32.0 ps, BC setup +715.0 ps and hold +3.3 ps, no unrouted net, no router DRC | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved, with the 37 macros compared at their pins | `make pnr` |
