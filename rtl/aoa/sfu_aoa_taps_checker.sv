@@ -26,6 +26,7 @@ module sfu_aoa_taps_checker #(
     taps_take_slip,
     taps_fresh_s1,
     taps_close_s1,
+    taps_close_s2,
     taps_pending,
     taps_code,
     host_code
@@ -61,6 +62,7 @@ module sfu_aoa_taps_checker #(
   input logic taps_take_slip;
   input logic taps_fresh_s1;
   input logic taps_close_s1;
+  input logic taps_close_s2;
   input logic taps_pending;
   input logic [CODE_W-1:0] taps_code;
   input logic [CODE_W-1:0] host_code;
@@ -84,11 +86,11 @@ module sfu_aoa_taps_checker #(
   else $error("two closes within %0d cycles", FFT_N / 2 - 1);
 
   a_close_after_end :
-  assert property (taps_end |-> ##2 aoa_taps_close)
+  assert property (taps_end |-> ##3 aoa_taps_close)
   else $error("period ended without a close");
 
   a_close_from_end :
-  assert property (aoa_taps_close |-> $past(taps_end, 2))
+  assert property (aoa_taps_close |-> $past(taps_end, 3))
   else $error("close without a period end");
 
   logic [SYM_COUNT_W-1:0] taps_expect_period;
@@ -111,6 +113,8 @@ module sfu_aoa_taps_checker #(
       taps_restart
   ) && !$past(
       taps_restart, 2
+  ) && !$past(
+      taps_restart, 3
   ) |-> aoa_taps_period == taps_expect_period)
   else $error("closed period %0d, expected %0d", aoa_taps_period, taps_expect_period);
 
@@ -172,7 +176,7 @@ module sfu_aoa_taps_checker #(
   // The held taps change only when a period closes, and the adders restart
   // only after a close or at period 0, so a slip never moves a sum.
   a_hold_stable :
-  assert property (!taps_close_s1 |=> $stable(
+  assert property (!taps_close_s2 |=> $stable(
       {aoa_taps_hold_a, aoa_taps_hold_b, aoa_taps_noise_a, aoa_taps_noise_b}
   ))
   else $error("holding bank changed without a close");
@@ -248,6 +252,7 @@ bind sfu_aoa_taps sfu_aoa_taps_checker #(
     .taps_take_slip(taps_take_slip),
     .taps_fresh_s1(taps_fresh_s1),
     .taps_close_s1(taps_close_s1),
+    .taps_close_s2(taps_close_s2),
     .taps_pending(taps_pending),
     .taps_code(taps_code),
     .host_code(host_code)
