@@ -191,15 +191,15 @@ period s is the base of period s + 1, so a slip of +1 leaves one sample in no
 period and a slip of -1 ends the period one sample early, at N - 2.
 
 From these bases the top predicts which lag class each sample reaches and
-when. A sample reaches the adders of its class in the next cycle, and a
-lane-1 sample at a multiple of four waits one cycle more. It then asserts
-that every one of the 2W + 8 adders of each antenna adds, in every cycle,
-exactly the reference sample of its class times the chip of that sample's
-distance from the base, or nothing. With the close two cycles after a
-period's last sample and the restart of the adders in the cycle after a
-close, each held tap is exactly h_X(s, k) of the specification. A slip
-therefore moves the base by one sample and never moves a sum to another
-tap.
+when. A sample is sorted to its class in the next cycle, and a lane-1 sample
+at a multiple of four waits one cycle more. Each tap signs it with the chip
+of that cycle and adds it in the cycle after. The top asserts that every one
+of the 2W + 8 adders of each antenna adds, in every cycle, exactly the
+reference sample of its class times the chip of that sample's distance from
+the base, or nothing. With the close three cycles after a period's last
+sample and the restart of the adders in the cycle after a close, each held
+tap is exactly h_X(s, k) of the specification. A slip therefore moves the
+base by one sample and never moves a sum to another tap.
 
 The ``period`` and ``terms`` tasks are proved without a bound by k-induction
 (yosys-smtbmc with yices at depth 4, and with bitwuzla at depth 2, which
@@ -281,7 +281,7 @@ representative, but the proof does not show it.
        ``a_offset1``)
      - ``aoa_taps_period``
      - ``sfu_aoa_taps_checker``: ``a_base_step``, ``a_period_samples``
-   * - Close two cycles after a period's last sample, with its number
+   * - Close three cycles after a period's last sample, with its number
        (``a_close_time``, ``a_close_period``), restart after a close
        (``a_fresh``)
      - ``aoa_taps_period``

@@ -185,23 +185,25 @@ module sfu_aoa_taps_formal #(
     end
   end
 
-  // closes two cycles after the cycle that holds a period's last sample
-  logic [1:0] close_due;
+  // closes three cycles after the cycle that holds a period's last sample
+  logic [2:0] close_due;
   logic [10:0] close_period_s1;
   logic [10:0] close_period_s2;
+  logic [10:0] close_period_s3;
   logic [LOG2N:0] close_length_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       close_due <= '0;
     end else begin
-      close_due <= {close_due[0], last0 || last1};
+      close_due <= {close_due[1:0], last0 || last1};
     end
   end
 
   always_ff @(posedge clk) begin
     close_period_s1 <= last0 ? period0 : period1;
     close_period_s2 <= close_period_s1;
+    close_period_s3 <= close_period_s2;
     close_length_s1 <= (LOG2N + 1)'(last_offset + 1);
   end
 
@@ -274,13 +276,19 @@ module sfu_aoa_taps_formal #(
 
   // Periods
   // The unit takes exactly the samples of the reference periods, at their
-  // offsets, and closes each period two cycles after its last sample. The
+  // offsets, and closes each period three cycles after its last sample. The
   // adders restart in the cycle after a close or a restart.
   logic fresh_due;
+  logic fresh_due_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fresh_due <= 1'b0;
-    else fresh_due <= restart || close_due[0];
+    if (!rst_n) begin
+      fresh_due <= 1'b0;
+      fresh_due_s2 <= 1'b0;
+    end else begin
+      fresh_due <= restart || close_due[0];
+      fresh_due_s2 <= fresh_due;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -289,8 +297,8 @@ module sfu_aoa_taps_formal #(
       a_take : assert (u_taps.taps_use0 == in0 && u_taps.taps_use1 == in1);
       if (in0) a_offset0 : assert (u_taps.taps_offset0 == offset0[LOG2N-1:0]);
       if (in1) a_offset1 : assert (u_taps.taps_offset1 == offset1[LOG2N-1:0]);
-      a_close_time : assert (aoa_taps_close == close_due[1]);
-      if (aoa_taps_close) a_close_period : assert (aoa_taps_period == close_period_s2);
+      a_close_time : assert (aoa_taps_close == close_due[2]);
+      if (aoa_taps_close) a_close_period : assert (aoa_taps_period == close_period_s3);
     end
   end
 
@@ -381,6 +389,7 @@ module sfu_aoa_taps_formal #(
       logic [LOG2N-3:0] distance;
       logic [1:0] chip;
       logic [4*TAP_W-1:0] terms;
+      logic [4*TAP_W-1:0] terms_s2;
       logic [4*TAP_W-1:0] sums;
       logic [4*TAP_W-1:0] nexts;
       logic [4*TAP_W-1:0] expected;
@@ -402,13 +411,16 @@ module sfu_aoa_taps_formal #(
         };
         for (int part = 0; part < 4; part++) begin
           terms[TAP_W*part+:TAP_W] = bus_valid[CLASS] ? term(bus_samples[CLASS][10*part+:10], chip) : '0;
-          expected[TAP_W*part+:TAP_W] = (u_taps.taps_fresh_s1 ? '0 : sums[TAP_W*part+:TAP_W]) +
-              terms[TAP_W*part+:TAP_W];
+          expected[TAP_W*part+:TAP_W] = (u_taps.taps_fresh_s2 ? '0 : sums[TAP_W*part+:TAP_W]) +
+              terms_s2[TAP_W*part+:TAP_W];
         end
       end
 
+      // signed with the chip of the sorting cycle, added in the next
+      always_ff @(posedge clk) terms_s2 <= terms;
+
       always_ff @(posedge clk) begin
-        if (rst_n) a_term : assert (nexts == expected);
+        if (rst_n && init_count == 2'd3) a_term : assert (nexts == expected);
       end
     end
 
@@ -471,7 +483,10 @@ module sfu_aoa_taps_formal #(
         h_count_ahead : assert (u_taps.taps_count == period + 11'd1);
       end
       h_close_s1 : assert (u_taps.taps_close_s1 == close_due[0]);
+      h_close_s2 : assert (u_taps.taps_close_s2 == close_due[1]);
       if (close_due[0]) h_period_s1 : assert (u_taps.taps_period_s1 == close_period_s1);
+      if (close_due[1]) h_period_s2 : assert (u_taps.taps_period_s2 == close_period_s2);
+      h_fresh_s2 : assert (u_taps.taps_fresh_s2 == fresh_due_s2);
     end
   end
 
