@@ -333,9 +333,9 @@ Runs
 The schedule proofs are bounded, while the bank groups are proved without a
 bound. The run times were measured with two tasks at a time
 (``JOBS=2 make formal``) on shared cores, and the engine's tasks took about
-6 minutes. The angle block's tasks were measured the same way on a busier
-machine, where the engine's free tasks took about 1.5 times the figures
-below, and the whole run then took 17 minutes.
+6 minutes. The angle block's tasks were measured in a later run of the same
+kind, in which the engine's tasks took about as long as below and the whole
+run took about 14 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -390,12 +390,12 @@ below, and the whole run then took 17 minutes.
      - 256
      - abc pdr
      - unbounded, FIFO_DEPTH = 2
-     - 12 s
+     - 11 s
    * - ``aoa_fifo_d4``
      - 256
      - abc pdr
      - unbounded, FIFO_DEPTH = 4
-     - 50 s
+     - 56 s
    * - ``aoa_taps_period``
      - 256
      - smtbmc yices
@@ -405,27 +405,27 @@ below, and the whole run then took 17 minutes.
      - 256
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 2
-     - 84 s
+     - 42 s
    * - ``aoa_taps_runs``
      - 256
      - abc bmc3
      - 262 cycles, one start
-     - 192 s
+     - 163 s
    * - ``aoa_xprod_done``
      - 256
      - abc bmc3
      - 240 cycles, free inputs
-     - 186 s
+     - 161 s
    * - ``aoa_xprod_sums``
      - 256
      - abc bmc3
      - 240 cycles, fixed closes and tap values
-     - 319 s
+     - 311 s
    * - ``aoa_angle``
      - 256
      - abc bmc3
      - 100 cycles, one frame
-     - 72 s
+     - 57 s
 
 The scripted tasks commit a code in cycle 1 and offer frames back to back
 from cycle 3, with no memory hold and no CIR read. The spectrum run starts
