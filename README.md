@@ -115,7 +115,7 @@ The specification of its ports, registers and results is
 | `dv/aoa/tb/`, `dv/aoa/unit/` | the angle-of-arrival block's top-level environment, tests and unit testbenches |
 | `dv/models/` | channel, ADC, remote device and pulse shaper models in C |
 | `dv/aoa/models/` | reference model of the angle-of-arrival block's results in C |
-| `dv/formal/` | SymbiYosys proofs of the correlation engine's schedule |
+| `dv/formal/` | SymbiYosys proofs of the correlation engine's schedule and of the angle-of-arrival block's FIFO, tap correlators, cross products and result latency |
 | `dv/mutants/` | the mutant table, its draw and run scripts and the equivalence proofs |
 | `dv/gl/` | gate-level testbench wrappers |
 | `dv/tests/cases/` | test inputs the project generates |
@@ -139,7 +139,7 @@ calls it.
 | `make elab` | synthesis reads the whole design of each of those builds and refuses latches, loops, undriven and multiply driven nets, and the block's build N = 256, W = 64 must be refused for its multiplier count |
 | `make test` | the unit and top-level runs of `dv/tests.txt` of both blocks, directed and constrained-random, in parallel, with the register-header check and the models' self-tests |
 | `make test-aoa` | the angle-of-arrival block's top-level runs alone |
-| `make formal` | the baseband engine's bank-conflict and pass-order proofs |
+| `make formal` | the engine's bank-conflict and pass-order proofs, and the angle block's FIFO, period, sum and latency proofs (`doc/formal.rst`) |
 | `make mutants` | the 68 deliberate test bugs of `dv/mutants/mutants.tsv` (38 of the baseband and 30 of the angle-of-arrival block), each on a copy of the tree, and the proofs of those that cannot change an output |
 | `make coverage` | line and branch coverage and every covergroup bin of both blocks, each measured on its own runs, with Verilator |
 | `make coverage-aoa` | the angle-of-arrival block's share of `make coverage` alone |
@@ -177,6 +177,7 @@ accumulator) unless a size is given.
 | `sfu_aoa` line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 99 of 107 covergroup bins and 18 of 19 cover properties, each miss with its reason in `doc/coverage.rst` | `make coverage-aoa` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
+| Angle block: FIFO order and drops, tap periods and sums, cross-product rings and sums, close-to-done and done-to-push times | proved at N = 256, W = 16 | FIFO (depths 2 and 4), tap periods and adder terms unbounded, adder runs to 262 cycles, cross products to 240 (two periods), angle unit to 100 (one frame) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +224.9 ps and hold +26.7 ps, BC setup +799.5 ps and hold +10.5 ps, no unrouted net, no router DRC | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked, on the RTL before the front end's DC removal and timebase moved into modules of their own (see the known issues) | `make pnr` |
