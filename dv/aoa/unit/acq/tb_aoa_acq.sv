@@ -108,6 +108,7 @@ module tb_aoa_acq;
 
   // stimulus and checking state
   acq_frame frame;
+  acq_frame lure;
   acq_front_end front_end;
   aoa_taps_model taps;
   aoa_result_stub result;
@@ -173,11 +174,18 @@ module tb_aoa_acq;
       automatic longint s = 2 * cycle + lane;
       real re;
       real im;
+      real lure_re;
+      real lure_im;
       int qi;
       int qq;
       re = 0.0;
       im = 0.0;
       if (frame != null) frame.sample(s, re, im);
+      if (lure != null) begin
+        lure.sample(s, lure_re, lure_im);
+        re += lure_re;
+        im += lure_im;
+      end
       front_end.process(re, im, qi, qq);
       if (lane == 0) begin
         aoa_fe_a_i0 <= qi[SAMPLE_W-1:0];
@@ -492,6 +500,86 @@ module tb_aoa_acq;
     if (monitor.end_count != 0) fail($sformatf("%s: end after the reset", name));
   endtask
 
+  // A short burst of the code at another chip phase just ahead of a frame is
+  // detected first and ends with LOST_LOCK once it stops. The search that
+  // starts after its push must still find the frame and its marker. The
+  // settings match a random top-level frame that ended this way (M = 2,
+  // K = 8, -20 ppm, P = 19, fraction 0xC0, at least 8 symbols).
+  task automatic false_start(string name);
+    bit seen;
+    longint detect_cycle;
+    int detected_symbols;
+    acq_frame truth;
+    cfg_det_factor = 8'h32;
+    cfg_det_symbols = 4'd2;
+    cfg_marker_frac = 8'hC0;
+    cfg_min_symbols = 11'd8;
+    taps.close_delay = $urandom_range(0, 3);
+    taps.forget();
+    monitor.clear();
+
+    // the frame starts half a symbol and two chips after the burst
+    lure = new(FFT_N, code_chips);
+    lure.set_ppm(-20.0);
+    lure.preamble = 2;
+    lure.marker = 0;
+    lure.phase0 = $urandom_range(0, 999) / 1000.0;
+    lure.start = real'(2 * cycle + 2 * FFT_N);
+    frame = new(FFT_N, code_chips);
+    frame.set_ppm(-20.0);
+    frame.preamble = 19;
+    frame.phase0 = $urandom_range(0, 999) / 1000.0;
+    frame.start = lure.chip_time(longint'(lure.preamble + 1) * (FFT_N / 4) - FFT_N / 8 + 2);
+
+    // the burst
+    wait_end(longint'(lure.preamble + 12) * FFT_N / 2, seen);
+    lure = null;
+    if (!seen) begin
+      fail($sformatf("%s: no end of the burst", name));
+    end else if (monitor.end_view.end_status != AOA_ST_LOST_LOCK) begin
+      fail($sformatf("%s: burst ended with status %0d, LOST_LOCK expected", name,
+                     monitor.end_view.end_status));
+    end
+    wait_push(800, seen);
+    if (!seen) fail($sformatf("%s: no push after the burst", name));
+    $display("%s: burst ended with status %0d and was pushed in cycle %0d", name,
+             monitor.end_view.end_status, monitor.push_seen);
+    monitor.clear();
+    taps.forget();
+
+    // The frame has lost the symbols that passed before its own detection.
+    // check_ok takes DET_SYMBOLS off the preamble for the detection, so we
+    // hand it the symbols left after the detection plus DET_SYMBOLS.
+    detect_cycle = -1;
+    for (int i = 0; i < 40 * FFT_N / 2 && detect_cycle < 0; i++) begin
+      @(posedge clk);
+      if (aoa_acq_state == AOA_ACQ_ESTIMATE) detect_cycle = cycle;
+    end
+    wait_end(longint'(frame.preamble + 1100) * FFT_N / 2, seen);
+    truth = frame;
+    frame = null;
+    if (detect_cycle < 0 || !seen) begin
+      fail($sformatf("%s: frame not detected or not ended after the burst", name));
+    end else if (monitor.end_view.end_status != AOA_ST_OK) begin
+      fail($sformatf("%s: frame ended with status %0d after the burst", name,
+                     monitor.end_view.end_status));
+    end else begin
+      detected_symbols = int'($floor((real'(2 * detect_cycle) - truth.start) * (1.0 - 20.0e-6) / FFT_N));
+      $display("%s: frame detected after %0d of its symbols, status %0d, S %0d", name, detected_symbols,
+               monitor.end_view.end_status, monitor.end_view.symbols);
+      check_ok(name, truth, truth.preamble - detected_symbols + DET_SYMBOLS, -20.0);
+      frames_ok++;
+    end
+    wait_push(800, seen);
+    if (!seen) fail($sformatf("%s: no push", name));
+
+    cfg_det_factor = 8'h40;
+    cfg_det_symbols = DET_SYMBOLS[ACQ_SYM_CFG_W-1:0];
+    cfg_marker_frac = 8'h80;
+    cfg_min_symbols = 11'd1;
+    settle_receiver();
+  endtask
+
   initial begin
     bit long_run;
     int seed;
@@ -574,6 +662,7 @@ module tb_aoa_acq;
       run_frame("after_block_reset", 10.0, 3, 64, 1, AOA_ST_OK);
       run_frame("timeout", 0.0, 0, 1100, 0, AOA_ST_MARKER_TIMEOUT);
       drift_tie("drift_tie");
+      false_start("false_start");
     end
 
     errors += taps.errors + monitor.errors;
