@@ -374,7 +374,7 @@ Mutants
      - ``aoa_angle_unit``
 
    * - m42
-     - ``rtl/aoa/sfu_aoa_angle_quality.v:168``
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:189``
      - ``quality_done  <= 1'b1;``
      - ``quality_done  <= 1'b0;``
      - control
@@ -451,7 +451,7 @@ Mutants
      - proved equivalent
 
    * - m53
-     - ``rtl/aoa/sfu_aoa_angle_quality.v:159``
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:173``
      - ``quality_div_start <= 1'b1;``
      - ``quality_div_start <= 1'b0;``
      - control
@@ -556,9 +556,9 @@ Mutants
      - ``aoa_xprod_n256_w32``
 
    * - m68
-     - ``rtl/aoa/sfu_aoa_angle_quality.v:292``
-     - ``quality_square_sum_s3 <= quality_x_square_s2 + quality_y_square_s2;``
-     - ``quality_square_sum_s3 <= quality_x_square_s2 - quality_y_square_s2;``
+     - ``rtl/aoa/sfu_aoa_angle_quality.v:358``
+     - ``quality_sum_low_s4 <= {1'b0, quality_x_square_s3[HALF_SQUARE_W-1:0]} +``
+     - ``quality_sum_low_s4 <= {1'b0, quality_x_square_s3[HALF_SQUARE_W-1:0]} -``
      - data
      - ``aoa_angle_unit``
 
