@@ -423,7 +423,7 @@ Mutants
      - proved equivalent
 
    * - m49
-     - ``rtl/aoa/sfu_aoa_cal.v:172``
+     - ``rtl/aoa/sfu_aoa_cal.v:201``
      - ``aoa_cal_count <= aoa_cal_count + 1'b1;``
      - ``aoa_cal_count <= aoa_cal_count + 1'b0;``
      - control

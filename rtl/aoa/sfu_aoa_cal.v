@@ -71,6 +71,8 @@ module sfu_aoa_cal #(
   output reg [AOA_PHASE_W-1:0] aoa_cal_offset;
 
   localparam SUM_W = AOA_CAL_SUM_W;
+  localparam LOW_W = AOA_NORM_W;
+  localparam HIGH_W = SUM_W - LOW_W;
 
   // bit length of a sum's magnitude
   function [AOA_CAL_BITLEN_W-1:0] bit_length;
@@ -88,8 +90,18 @@ module sfu_aoa_cal #(
 
   reg [AOA_CAL_COUNT_W-1:0] cal_frames;
   reg [AOA_PHASE_W-1:0] cal_expect;
-  reg signed [SUM_W-1:0] cal_sum_x;
-  reg signed [SUM_W-1:0] cal_sum_y;
+  reg [LOW_W-1:0] cal_sum_x_low;
+  reg [LOW_W-1:0] cal_sum_y_low;
+  reg [HIGH_W-1:0] cal_sum_x_high;
+  reg [HIGH_W-1:0] cal_sum_y_high;
+
+  // frame add, low halves done, high halves pending
+  reg cal_add_s1;
+  reg cal_last_s1;
+  reg cal_carry_x_s1;
+  reg cal_carry_y_s1;
+  reg cal_negative_x_s1;
+  reg cal_negative_y_s1;
 
   // normalization and phase of the sums
   reg cal_closing_s1;
@@ -107,12 +119,15 @@ module sfu_aoa_cal #(
   wire cal_count_frame = cal_frame_push && cal_usable && cal_counting;
   wire cal_last_frame = (aoa_cal_count + 1'b1 == cal_frames);
 
-  wire signed [SUM_W-1:0] cal_frame_x_wide = {
-    {(SUM_W - AOA_NORM_W) {cal_frame_x[AOA_NORM_W-1]}}, cal_frame_x
-  };
-  wire signed [SUM_W-1:0] cal_frame_y_wide = {
-    {(SUM_W - AOA_NORM_W) {cal_frame_y[AOA_NORM_W-1]}}, cal_frame_y
-  };
+  wire signed [SUM_W-1:0] cal_sum_x = {cal_sum_x_high, cal_sum_x_low};
+  wire signed [SUM_W-1:0] cal_sum_y = {cal_sum_y_high, cal_sum_y_low};
+  wire [LOW_W:0] cal_low_x = {1'b0, cal_sum_x_low} + {1'b0, cal_frame_x};
+  wire [LOW_W:0] cal_low_y = {1'b0, cal_sum_y_low} + {1'b0, cal_frame_y};
+  // the frame value's sign extension and the low half's carry
+  wire [HIGH_W-1:0] cal_high_x_addend = {HIGH_W{cal_negative_x_s1}} +
+      {{(HIGH_W - 1) {1'b0}}, cal_carry_x_s1};
+  wire [HIGH_W-1:0] cal_high_y_addend = {HIGH_W{cal_negative_y_s1}} +
+      {{(HIGH_W - 1) {1'b0}}, cal_carry_y_s1};
 
   wire [AOA_CAL_BITLEN_W-1:0] cal_bit_length_s2 = bit_length(
       cal_magnitude_x_s2 | cal_magnitude_y_s2
@@ -133,16 +148,26 @@ module sfu_aoa_cal #(
       aoa_cal_offset <= {AOA_PHASE_W{1'b0}};
       cal_frames <= {AOA_CAL_COUNT_W{1'b0}};
       cal_expect <= {AOA_PHASE_W{1'b0}};
-      cal_sum_x <= {SUM_W{1'b0}};
-      cal_sum_y <= {SUM_W{1'b0}};
+      cal_sum_x_low <= {LOW_W{1'b0}};
+      cal_sum_y_low <= {LOW_W{1'b0}};
+      cal_sum_x_high <= {HIGH_W{1'b0}};
+      cal_sum_y_high <= {HIGH_W{1'b0}};
+      cal_add_s1 <= 1'b0;
+      cal_last_s1 <= 1'b0;
+      cal_carry_x_s1 <= 1'b0;
+      cal_carry_y_s1 <= 1'b0;
+      cal_negative_x_s1 <= 1'b0;
+      cal_negative_y_s1 <= 1'b0;
       cal_closing_s1 <= 1'b0;
       cal_closing_s2 <= 1'b0;
       cal_closing_s3 <= 1'b0;
       cal_waiting <= 1'b0;
       cal_cordic_request <= 1'b0;
     end else begin
-      aoa_cal_done   <= 1'b0;
-      cal_closing_s1 <= 1'b0;
+      aoa_cal_done <= 1'b0;
+      cal_add_s1 <= 1'b0;
+      cal_last_s1 <= 1'b0;
+      cal_closing_s1 <= cal_last_s1;
       cal_closing_s2 <= cal_closing_s1;
       cal_closing_s3 <= cal_closing_s2;
 
@@ -150,6 +175,7 @@ module sfu_aoa_cal #(
         // an abort of a sequence that is not running changes nothing
         if (cal_running) begin
           aoa_cal_state <= AOA_CAL_ABORTED;
+          cal_closing_s1 <= 1'b0;
           cal_closing_s2 <= 1'b0;
           cal_closing_s3 <= 1'b0;
           cal_waiting <= 1'b0;
@@ -161,8 +187,11 @@ module sfu_aoa_cal #(
         cal_frames <= (cfg_cal_frames == {AOA_CAL_FRAMES_W{1'b0}}) ?
             {1'b1, {AOA_CAL_FRAMES_W{1'b0}}} : {1'b0, cfg_cal_frames};
         cal_expect <= cfg_cal_expect;
-        cal_sum_x <= {SUM_W{1'b0}};
-        cal_sum_y <= {SUM_W{1'b0}};
+        cal_sum_x_low <= {LOW_W{1'b0}};
+        cal_sum_y_low <= {LOW_W{1'b0}};
+        cal_sum_x_high <= {HIGH_W{1'b0}};
+        cal_sum_y_high <= {HIGH_W{1'b0}};
+        cal_closing_s1 <= 1'b0;
         cal_closing_s2 <= 1'b0;
         cal_closing_s3 <= 1'b0;
         cal_waiting <= 1'b0;
@@ -170,9 +199,21 @@ module sfu_aoa_cal #(
       end else if (cal_running) begin
         if (cal_count_frame) begin
           aoa_cal_count <= aoa_cal_count + 1'b1;
-          cal_sum_x <= cal_sum_x + cal_frame_x_wide;
-          cal_sum_y <= cal_sum_y + cal_frame_y_wide;
-          cal_closing_s1 <= cal_last_frame;
+          cal_sum_x_low <= cal_low_x[LOW_W-1:0];
+          cal_sum_y_low <= cal_low_y[LOW_W-1:0];
+          cal_add_s1 <= 1'b1;
+          cal_last_s1 <= cal_last_frame;
+          cal_carry_x_s1 <= cal_low_x[LOW_W];
+          cal_carry_y_s1 <= cal_low_y[LOW_W];
+          cal_negative_x_s1 <= cal_frame_x[AOA_NORM_W-1];
+          cal_negative_y_s1 <= cal_frame_y[AOA_NORM_W-1];
+        end
+
+        // The high halves take the low halves' carries a cycle later, to
+        // keep the 25-bit carry chain out of one cycle.
+        if (cal_add_s1) begin
+          cal_sum_x_high <= cal_sum_x_high + cal_high_x_addend;
+          cal_sum_y_high <= cal_sum_y_high + cal_high_y_addend;
         end
 
         // the CORDIC is shared, so the sums wait for a free cycle
