@@ -416,7 +416,7 @@ Mutants
      - ``aoa_acq_n256``
 
    * - m48
-     - ``rtl/aoa/sfu_aoa_angle_map.v:127``
+     - ``rtl/aoa/sfu_aoa_angle_map.v:153``
      - ``map_valid <= map_abort ? {MAP_STAGES{1'b0}} : {map_valid[MAP_STAGES-2:0], map_start};``
      - ``map_valid <= map_abort ? {MAP_STAGES{1'b1}} : {map_valid[MAP_STAGES-2:0], map_start};``
      - control
@@ -521,9 +521,9 @@ Mutants
      - ``aoa_acq_marker_n256``
 
    * - m63
-     - ``rtl/aoa/sfu_aoa_angle_map.v:116``
-     - ``{{(INTERP_W - PARTIAL_W) {map_low_s5[PARTIAL_W-1]}}, map_low_s5};``
-     - ``{{(INTERP_W + PARTIAL_W) {map_low_s5[PARTIAL_W-1]}}, map_low_s5};``
+     - ``rtl/aoa/sfu_aoa_angle_map.v:142``
+     - ``{{(INTERP_W - PARTIAL_W) {map_low_s6[PARTIAL_W-1]}}, map_low_s6};``
+     - ``{{(INTERP_W + PARTIAL_W) {map_low_s6[PARTIAL_W-1]}}, map_low_s6};``
      - data
      - proved equivalent
 
@@ -689,10 +689,10 @@ read never happens fails, so the read is reachable in every case.
 
 m48 is proved in the unit around its module, which ``m48.module`` names
 (``sfu_aoa_angle``), with the cut points of ``m48.cut``. On an abort the fault fills
-``map_valid`` with ones instead of zeros, so the map unit sends six more
+``map_valid`` with ones instead of zeros, so the map unit sends seven more
 ``map_done`` pulses with stale values, and ``angle_have_map`` can be set
-before the next frame has a phase. The stale pulses come in the seven
-cycles after the abort, and a real ``map_done`` comes eight or more cycles
+before the next frame has a phase. The stale pulses come in the eight
+cycles after the abort, and a real ``map_done`` comes nine or more cycles
 after it, so the map values of a pushed entry are the same in both. A
 frame with a path is pushed only with ``angle_have_quality`` as well, so
 the early flag changes nothing if the quality result never comes before
@@ -701,7 +701,7 @@ exactly that (``angle_have_quality`` implies ``angle_have_map``), together
 with the invariant that makes it inductive: the divider, the CORDIC, the
 map and the quality sequencer follow the cycle count from
 ``angle_norm_valid_s3`` step for step, and everything is idle or draining
-between frames. In the real unit the map result comes 22 cycles after
+between frames. In the real unit the map result comes 23 cycles after
 ``angle_norm_valid_s3`` and the quality result 47. The proof takes two
 facts of the block as assumptions about an ``aoa_xprod_done`` outside an
 abort cycle: it never comes while a frame is active, and it comes at least
@@ -755,7 +755,7 @@ signal pairs of the derotator unproven in the correspondence.
   value of exactly ``SAMPLE_MAX``, which it returns unchanged. Register
   correspondence proves it without a blacklist. A false variant that
   saturates from ``SAMPLE_MAX − 1`` leaves 16 signal pairs unproven.
-* m63: the sign extension of ``map_low_s5`` is made ``2·PARTIAL_W`` bits
+* m63: the sign extension of ``map_low_s6`` is made ``2·PARTIAL_W`` bits
   wider, but the sum is cut back to ``INTERP_W`` bits, whose low end is the
   same extension. Register correspondence proves it without a blacklist.
   A false variant that extends with zeros leaves 5 signal pairs unproven.

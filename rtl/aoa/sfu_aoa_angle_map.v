@@ -1,7 +1,9 @@
 // Calibrated phase, span clamp and table interpolation.
 // The raw phase less the offset gives psi, which is clamped to the span and
 // offset by half a turn to index the 65-entry table. The angle is the entry
-// below plus the slope times the ten fraction bits, shifted back down.
+// below plus the slope times the ten fraction bits, shifted back down. The
+// slope is multiplied by four pieces of the fraction, which are then joined
+// in two stages.
 
 module sfu_aoa_angle_map #(
     parameter FFT_N  = 1024,
@@ -54,9 +56,13 @@ module sfu_aoa_angle_map #(
   localparam DIFF_W = AOA_ANGLE_W + 1;
   localparam FRACTION_W = AOA_TABLE_FRAC_W;
   localparam HALF_FRACTION_W = FRACTION_W / 2;
+  localparam LOW_PIECE_W = 3;
+  localparam HIGH_PIECE_W = HALF_FRACTION_W - LOW_PIECE_W;
+  localparam LOW_PRODUCT_W = DIFF_W + LOW_PIECE_W;
+  localparam HIGH_PRODUCT_W = DIFF_W + HIGH_PIECE_W;
   localparam PARTIAL_W = DIFF_W + HALF_FRACTION_W;
   localparam INTERP_W = AOA_INTERP_W;
-  localparam MAP_STAGES = 6;
+  localparam MAP_STAGES = 7;
 
   reg [MAP_STAGES-1:0] map_valid;
 
@@ -83,13 +89,21 @@ module sfu_aoa_angle_map #(
   reg [AOA_PHASE_W-1:0] map_phase_s5;
   reg map_outside_s5;
   reg [AOA_ANGLE_W-1:0] map_below_s5;
-  reg signed [PARTIAL_W-1:0] map_low_s5;
-  reg signed [PARTIAL_W-1:0] map_high_s5;
+  reg signed [LOW_PRODUCT_W-1:0] map_low_piece0_s5;
+  reg signed [HIGH_PRODUCT_W-1:0] map_low_piece1_s5;
+  reg signed [LOW_PRODUCT_W-1:0] map_high_piece0_s5;
+  reg signed [HIGH_PRODUCT_W-1:0] map_high_piece1_s5;
 
   reg [AOA_PHASE_W-1:0] map_phase_s6;
   reg map_outside_s6;
   reg [AOA_ANGLE_W-1:0] map_below_s6;
-  reg [AOA_ANGLE_W-1:0] map_step_s6;
+  reg signed [PARTIAL_W-1:0] map_low_s6;
+  reg signed [PARTIAL_W-1:0] map_high_s6;
+
+  reg [AOA_PHASE_W-1:0] map_phase_s7;
+  reg map_outside_s7;
+  reg [AOA_ANGLE_W-1:0] map_below_s7;
+  reg [AOA_ANGLE_W-1:0] map_step_s7;
 
   // psi + 2^15 is psi with its sign bit flipped
   wire [AOA_TABLE_INDEX_W-1:0] map_index_s2 = {
@@ -101,19 +115,31 @@ module sfu_aoa_angle_map #(
   wire map_below_lo_s1 = map_phase_s1 < map_lo_s1;
   wire map_above_hi_s1 = map_phase_s1 > map_hi_s1;
 
-  // the fraction in two halves, each a positive signed operand
-  wire signed [HALF_FRACTION_W:0] map_fraction_low_s4 = {
-    1'b0, map_fraction_s4[HALF_FRACTION_W-1:0]
+  // each half of the fraction in a three-bit and a two-bit piece, each a
+  // positive signed operand
+  wire signed [LOW_PIECE_W:0] map_low_piece0_s4 = {1'b0, map_fraction_s4[LOW_PIECE_W-1:0]};
+  wire signed [HIGH_PIECE_W:0] map_low_piece1_s4 = {
+    1'b0, map_fraction_s4[HALF_FRACTION_W-1:LOW_PIECE_W]
   };
-  wire signed [HALF_FRACTION_W:0] map_fraction_high_s4 = {
-    1'b0, map_fraction_s4[FRACTION_W-1:HALF_FRACTION_W]
+  wire signed [LOW_PIECE_W:0] map_high_piece0_s4 = {
+    1'b0, map_fraction_s4[HALF_FRACTION_W+LOW_PIECE_W-1:HALF_FRACTION_W]
+  };
+  wire signed [HIGH_PIECE_W:0] map_high_piece1_s4 = {
+    1'b0, map_fraction_s4[FRACTION_W-1:HALF_FRACTION_W+LOW_PIECE_W]
+  };
+
+  wire signed [PARTIAL_W-1:0] map_low_piece0_wide_s5 = {
+    {(PARTIAL_W - LOW_PRODUCT_W) {map_low_piece0_s5[LOW_PRODUCT_W-1]}}, map_low_piece0_s5
+  };
+  wire signed [PARTIAL_W-1:0] map_high_piece0_wide_s5 = {
+    {(PARTIAL_W - LOW_PRODUCT_W) {map_high_piece0_s5[LOW_PRODUCT_W-1]}}, map_high_piece0_s5
   };
 
   // Only bits 25:10 of the product reach the angle, because the sum is taken
   // modulo 2^16 and lies between two table entries.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [INTERP_W-1:0] map_product_s5 = {map_high_s5, {HALF_FRACTION_W{1'b0}}} +
-      {{(INTERP_W - PARTIAL_W) {map_low_s5[PARTIAL_W-1]}}, map_low_s5};
+  wire [INTERP_W-1:0] map_product_s6 = {map_high_s6, {HALF_FRACTION_W{1'b0}}} +
+      {{(INTERP_W - PARTIAL_W) {map_low_s6[PARTIAL_W-1]}}, map_low_s6};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
@@ -127,9 +153,9 @@ module sfu_aoa_angle_map #(
       map_valid <= map_abort ? {MAP_STAGES{1'b0}} : {map_valid[MAP_STAGES-2:0], map_start};
       map_done  <= map_valid[MAP_STAGES-1] && !map_abort;
       if (map_valid[MAP_STAGES-1]) begin
-        map_phase   <= map_phase_s6;
-        map_outside <= map_outside_s6;
-        map_angle   <= map_below_s6 + map_step_s6;
+        map_phase   <= map_phase_s7;
+        map_outside <= map_outside_s7;
+        map_angle   <= map_below_s7 + map_step_s7;
       end
     end
   end
@@ -159,18 +185,27 @@ module sfu_aoa_angle_map #(
     map_slope_s4 <= map_above_s3 - map_below_s3;
     map_fraction_s4 <= map_fraction_s3;
 
-    // slope times each half of the fraction
+    // slope times each piece of the fraction
     map_phase_s5 <= map_phase_s4;
     map_outside_s5 <= map_outside_s4;
     map_below_s5 <= map_below_s4;
-    map_low_s5 <= map_slope_s4 * map_fraction_low_s4;
-    map_high_s5 <= map_slope_s4 * map_fraction_high_s4;
+    map_low_piece0_s5 <= map_slope_s4 * map_low_piece0_s4;
+    map_low_piece1_s5 <= map_slope_s4 * map_low_piece1_s4;
+    map_high_piece0_s5 <= map_slope_s4 * map_high_piece0_s4;
+    map_high_piece1_s5 <= map_slope_s4 * map_high_piece1_s4;
 
-    // joined and shifted down
+    // slope times each half
     map_phase_s6 <= map_phase_s5;
     map_outside_s6 <= map_outside_s5;
     map_below_s6 <= map_below_s5;
-    map_step_s6 <= map_product_s5[AOA_ANGLE_W+FRACTION_W-1:FRACTION_W];
+    map_low_s6 <= {map_low_piece1_s5, {LOW_PIECE_W{1'b0}}} + map_low_piece0_wide_s5;
+    map_high_s6 <= {map_high_piece1_s5, {LOW_PIECE_W{1'b0}}} + map_high_piece0_wide_s5;
+
+    // joined and shifted down
+    map_phase_s7 <= map_phase_s6;
+    map_outside_s7 <= map_outside_s6;
+    map_below_s7 <= map_below_s6;
+    map_step_s7 <= map_product_s6[AOA_ANGLE_W+FRACTION_W-1:FRACTION_W];
   end
 
 endmodule

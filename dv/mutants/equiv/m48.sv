@@ -1,7 +1,7 @@
 
   // The fault fills map_valid with ones on an abort, so the map unit gives
-  // six map_done pulses with stale values and angle_have_map can be set
-  // before a frame starts. A real map_done comes at least eight cycles after
+  // seven map_done pulses with stale values and angle_have_map can be set
+  // before a frame starts. A real map_done comes at least nine cycles after
   // an abort, after the stale ones, so the frame entry is the same as long as
   // the quality result never comes before the frame's own map_done.
   //
@@ -116,9 +116,9 @@
         assert (angle_have_quality == (age >= 7'd48));
         for (k = 0; k < 15; k = k + 1) assert (angle_items[k] == (age == k + 1));
         assert (angle_wait_phase == (age <= 7'd15));
-        for (k = 0; k < 6; k = k + 1) assert (u_map.map_valid[k] == (age == k + 16));
-        assert (map_done == (age == 7'd22));
-        assert (angle_have_map == (age >= 7'd23));
+        for (k = 0; k < 7; k = k + 1) assert (u_map.map_valid[k] == (age == k + 16));
+        assert (map_done == (age == 7'd23));
+        assert (angle_have_map == (age >= 7'd24));
       end
     end
   end
