@@ -116,7 +116,7 @@ module sfu_aoa_angle_search #(
   // largest q_p * E of the taps judged so far
   reg [PRODUCT_W-1:0] search_peak;
 
-  // (q_n * F) >> 4, ready four cycles after the start
+  // (q_n * F) >> 4, ready five cycles after the start
   /* verilator lint_off UNUSEDSIGNAL */
   wire [PRODUCT_W-1:0] search_noise_product;
   /* verilator lint_on UNUSEDSIGNAL */
