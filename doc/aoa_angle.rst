@@ -35,7 +35,15 @@ product q_p·E and the judgment, seven stages in all. We keep the largest
 q_p·E judged so far, which is the largest product of the taps above the one
 being judged. After the scan the path tap is read once more for P, E_A and
 E_B, which then hold on the port until the next frame. The noise term is
-ready four cycles after the start, before the first judgment.
+ready five cycles after the start, before the first judgment.
+
+Both products come from ``sfu_aoa_factor_mul``, which cuts the value into
+10-bit pieces. It copies the factor and forms three times the factor a cycle
+ahead, so each piece's product is a sum of five rows picked by two bits of
+the piece. A new factor therefore reaches the product a cycle after a new
+value would. The factors are taken at the start and hold for the whole
+search, so only the noise term, whose value is also taken at the start,
+comes a cycle later than before.
 
 Normalization and phase
 -----------------------
@@ -51,9 +59,14 @@ are at most 2^15, the 14 micro-rotations lengthen the vector by less than
 A one-bit tag travels with the valid and tells the angle's phase from the
 calibration's.
 
-The mapping takes six stages. It forms ψ, clamps it to the span with lo
+The mapping takes seven stages. It forms ψ, clamps it to the span with lo
 tested first, flips the sign bit of the clamped value to get u, picks T_i
-and T_i+1 and multiplies the slope by the ten fraction bits in two halves.
+and T_i+1 and multiplies the slope by the ten fraction bits. The slope is
+multiplied by a three-bit and a two-bit piece of each five-bit half, the
+pieces are joined into the two halves in the next stage and the halves in
+the one after. The map result comes 23 cycles after the normalized values,
+well before the quality result at 47, so the extra stage does not move the
+push.
 Only bits 25:10 of that product reach the angle, because the angle is taken
 modulo 2^16 and always lies between T_i and T_i+1.
 
@@ -66,6 +79,11 @@ unchanged. We form 3d for it in our own two-stage adder, which has the value
 ready in the divider's second cycle, as the pool does in the baseband. A
 division takes 21 cycles, and the ratio goes first because its operands are
 ready two cycles earlier.
+
+x² and y² are built like e_A·e_B from four nibble products each, joined in
+two stages, and x² + y² takes two more, one for each 16-bit half with the
+carry registered between them. The coherence's operands are then ready six
+cycles after the normalized values, long before the ratio's division ends.
 
 .. list-table::
    :header-rows: 1
@@ -135,7 +153,9 @@ Calibration
 (K, with 0 meaning 256, and the expected phase) and clears the count and
 the sums. A pushed entry with status ``OK``, ``FIRST_TAP`` or
 ``OUTSIDE_SPAN`` adds the frame's x and y to 25-bit sums, unless a start or
-an abort comes in the same cycle. After the K-th counted frame the sums are
+an abort comes in the same cycle. The low 16 bits of each sum are added in
+the cycle after the push and the high 9 bits, with the carry and the
+frame's sign, in the cycle after that. After the K-th counted frame the sums are
 normalized in three stages and wait for a free CORDIC cycle, then the
 offset is the phase less the expected one. The sequence counts as running
 until ``aoa_cal_done``, about 20 cycles after the K-th push, so a start or
