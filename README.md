@@ -226,7 +226,7 @@ unless a size is given.
 | Result in the FIFO after the end of the marker symbol, every frame of every run | ≤ 600 cycles | worst 407 cycles (N = 1,024, W = 64), 381 at W = 32, 335 at N = 512 and W = 64, 201 at N = 256 | `make test-aoa` (every run, `aoa_latency_*`) |
 | Every result field against the reference model, DC removal bypassed | bit-exact | bit-exact in every frame of the 39 runs that bypass it | `make test-aoa` |
 | Builds accepted and refused | N = 256, 512, 1,024, W = 16 to 64, refused where more than four multipliers are needed | eight builds lint and elaborate, N = 256 with W = 64 is refused for its multiplier count | `make lint`, `make elab` |
-| Setup at the slow corner, 2.0 ns, synthesis | met | met by 12 ps (layout estimate), worst −129.8 ps before repair | `make synth-aoa` |
+| Setup at the slow corner, 2.0 ns, synthesis | met | met by 5 ps (layout estimate), worst −102.5 ps before repair, and by 12 ps in the run that keeps the unit borders | `make synth-aoa` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +229.4 ps and hold +38.4 ps, BC setup +852.4 ps and hold +6.8 ps, no unrouted net, no router DRC | `make pnr-aoa` |
 | Synthesized and routed netlists equal to the RTL, x compared as a value | proved | both proved | `make equiv-aoa`, `make pnr-aoa` |
 | Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make gl-aoa`, `make gl-aoa-reset` |
@@ -243,17 +243,17 @@ of its own to stop at. DC removal is on at its reset shift of 10, with
 ADC offsets of 3 LSB. The two-path runs calibrate on the line of sight as
 well.
 
-`make synth-aoa` gives 132,450 cells, 37,218 of them registers, and
-22,311 µm², with no macro. The run that keeps the unit borders gives:
+`make synth-aoa` gives 134,818 cells, 37,651 of them registers, and
+22,490 µm², with no macro. The run that keeps the unit borders gives:
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| `sfu_aoa_fe` | 3,375 | 530.0 |
-| `sfu_aoa_acq` | 53,155 | 9,378.6 |
-| `sfu_aoa_taps` | 23,480 | 3,849.6 |
-| `sfu_aoa_xprod` | 22,364 | 3,526.6 |
-| `sfu_aoa_angle` | 16,240 | 2,554.5 |
-| `sfu_aoa_host` | 19,000 | 2,897.8 |
+| `sfu_aoa_fe` | 3,341 | 527.7 |
+| `sfu_aoa_acq` | 52,845 | 9,360.5 |
+| `sfu_aoa_taps` | 23,479 | 3,851.5 |
+| `sfu_aoa_xprod` | 22,363 | 3,527.2 |
+| `sfu_aoa_angle` | 17,041 | 2,707.1 |
+| `sfu_aoa_host` | 18,990 | 2,895.6 |
 
 The routed block has 149,283 standard cells in 23,429 µm², in a core of
 55,712 µm² (`make pnr-aoa`), laid out whole on the first attempt.
@@ -341,10 +341,17 @@ Angle-of-arrival block:
   within 2 LSB of the 16-bit phase, and the specified arithmetic misses that
   by up to 4.5 LSB (0.025 degrees). The check reports itself as a known
   issue on every run and does not fail the step.
-- Synthesis meets 2.0 ns by 12 ps by its layout estimate (`make synth-aoa`),
-  and the run that keeps the unit borders, which gives the figures per unit,
-  misses by 13 ps on the x² + y² add of the quality unit. The routed block
-  closes with +229.4 ps at the slow corner.
+- Synthesis meets 2.0 ns by 5 ps by its layout estimate (`make synth-aoa`),
+  and by 12 ps in the run that keeps the unit borders. The long adds and
+  products of the angle unit are split, and synthesized alone that unit
+  meets the clock by 253 ps. The worst paths of the block now lie in the DC
+  removal that the front end takes from the baseband (`sfu_fe_dc`, from its
+  coarse shift to its estimate), behind the fan-out of the tap unit's
+  `taps_fresh_s2` to every hold adder, and in the cross products' floor sum
+  and multiplier. Synthesis spends spare time on area, so which of them is
+  worst changes from one build to the next. The routed block closed with
+  +229.4 ps at the slow corner before the split, and layout, equivalence and
+  gate-level runs have not been repeated since.
 - Hold at the fast corner after layout is +6.8 ps (`make pnr-aoa`), with no
   hold margin set in the flow.
 - The window's aligned position lies on the chip grid, so a single path
