@@ -42,8 +42,8 @@ Both products come from ``sfu_aoa_factor_mul``, which cuts the value into
 ahead, so each piece's product is a sum of five rows picked by two bits of
 the piece. A new factor therefore reaches the product a cycle after a new
 value would. The factors are taken at the start and hold for the whole
-search, so only the noise term, whose value is also taken at the start,
-comes a cycle later than before.
+search, so only the noise term, whose value is taken at the start too,
+waits for that cycle.
 
 Normalization and phase
 -----------------------
@@ -65,8 +65,7 @@ and T_i+1 and multiplies the slope by the ten fraction bits. The slope is
 multiplied by a three-bit and a two-bit piece of each five-bit half, the
 pieces are joined into the two halves in the next stage and the halves in
 the one after. The map result comes 23 cycles after the normalized values,
-well before the quality result at 47, so the extra stage does not move the
-push.
+well before the quality result at 47, so the map never delays the push.
 Only bits 25:10 of that product reach the angle, because the angle is taken
 modulo 2^16 and always lies between T_i and T_i+1.
 
