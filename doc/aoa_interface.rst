@@ -479,7 +479,7 @@ reports its result with the old offset.
 Writing abort stops a running sequence and leaves ``OFFSET`` unchanged. An
 abort while no sequence runs changes nothing. Writing start while a sequence
 runs starts it again from zero. The sequence runs until ``OFFSET`` is
-written, about 20 cycles after the push of the K-th counted frame, so a
+written, about 21 cycles after the push of the K-th counted frame, so a
 start or an abort in that time still acts on it. The host may
 write ``OFFSET`` during a sequence, and the sequence overwrites it at its
 end.
