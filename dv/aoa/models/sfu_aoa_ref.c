@@ -46,9 +46,13 @@ __extension__ typedef unsigned __int128 wide_t;
 #define QUALITY_MAX 65535
 
 /* DC bounds */
-#define GRID_VALUES 5
 #define PUSH_GUESS_CYCLES 300
 #define WINDOW_MARGIN_SAMPLES 32
+#define PAIR_BUDGET (1LL << 18)
+#define PAIR_TABLE 4096
+#define POINT_BUDGET (1LL << 20)
+#define PHASE_PAIRS 4096
+#define TURN 65536
 
 typedef struct {
   long long time;
@@ -106,6 +110,11 @@ static long long field_min[SFU_AOA_REF_FIELDS];
 static long long field_max[SFU_AOA_REF_FIELDS];
 static int status_mask = 0;
 static int frame_periods = 0;
+static long long frame_first_sample = 0;
+static long long frame_base_time = 0;
+static int frame_drift = 0;
+static int frame_slip_start = 0;
+static result_t trial;
 static long long period_start[MAX_PERIODS + 1];
 static int (*taps)[2][MAX_LAGS][2] = NULL;
 static int (*raw_taps)[2][MAX_LAGS][2] = NULL;
@@ -670,15 +679,13 @@ static long long add_energy(long long sum, long long term, int *saturated) {
   return total;
 }
 
+static void finish(int periods, long long base_time, int drift, int slip_start,
+                   const long long *base, long long first_sample, int saturated, result_t *out);
+
 /* sums over the periods, threshold, path and the entry fields */
 static void evaluate(int periods, long long base_time, int drift, int slip_start,
                      const long long *base, long long first_sample, result_t *out) {
-  long long *f = out->field;
   int saturated = 0;
-  long long peak = 0;
-  long long noise_floor;
-  long long threshold;
-  int path = -1;
   int s;
   int k;
   int i;
@@ -705,6 +712,21 @@ static void evaluate(int periods, long long base_time, int drift, int slip_start
     }
   }
 
+  finish(periods, base_time, drift, slip_start, base, first_sample, saturated, out);
+}
+
+/* threshold, path and the entry fields from the sums */
+static void finish(int periods, long long base_time, int drift, int slip_start,
+                   const long long *base, long long first_sample, int saturated, result_t *out) {
+  long long *f = out->field;
+  long long peak = 0;
+  long long noise_floor;
+  long long threshold;
+  int path = -1;
+  int k;
+  int i;
+
+  memset(f, 0, sizeof(out->field));
   noise_floor = 0;
   for (i = 0; i < NOISE_TAPS; i++) {
     noise_floor += out->n_a[i] + out->n_b[i];
@@ -791,39 +813,750 @@ static int circular_field(int field) {
   return field == SFU_AOA_REF_F_RAW_PHASE || field == SFU_AOA_REF_F_CAL_PHASE;
 }
 
-static void widen_bounds(const result_t *candidate) {
+/* DC bounds */
+typedef struct {
+  long long lo;
+  long long hi;
+} range_t;
+
+static int box_lo[4];
+static int box_count[4];
+static int *box_operand[4];
+static size_t box_size[4];
+static int box_lags = 0;
+static int box_periods = 0;
+static long long energy_min[4][MAX_LAGS];
+static long long energy_max[4][MAX_LAGS];
+static long long noise_min[4];
+static long long noise_max[4];
+static long long *energy_table[4];
+static size_t energy_size[4];
+static long long *pair_table[4];
+static size_t pair_size[4];
+static int pair_store = 0;
+
+/* pairs of components in Re P = (B I, A I) + (B Q, A Q) and Im P = (B Q, A I) - (B I, A Q) */
+static const int pair_b[4] = {2, 3, 3, 2};
+static const int pair_a[4] = {0, 1, 0, 1};
+
+static void *grow(void *block, size_t *size, size_t need) {
+  if (need > *size) {
+    free(block);
+    block = malloc(need);
+    *size = need;
+    if (block == NULL) {
+      printf("sfu_aoa_ref_frame: out of memory\n");
+      exit(1);
+    }
+  }
+  return block;
+}
+
+/* Worst distance in LSB of the CORDIC from atan2 over every input whose
+   larger magnitude has at least b bits, from an exhaustive sweep of the
+   16-bit inputs. */
+static const double cordic_error[17] = {6633.03, 6633.03, 6633.03, 4352.23, 1797.01, 1274.73,
+                                        804.83,  495.01,  255.86,  145.58,  80.45,   47.12,
+                                        24.00,   11.72,   7.50,    4.94,    3.92};
+
+static int *operand_row(int component, int j, int lag) {
+  return box_operand[component] + ((size_t)j * box_lags + lag) * box_periods;
+}
+
+static long long larger(long long a, long long b) { return a > b ? a : b; }
+
+static long long smaller(long long a, long long b) { return a < b ? a : b; }
+
+static long long magnitude_min(range_t r) { return r.lo > 0 ? r.lo : r.hi < 0 ? -r.hi : 0; }
+
+static long long magnitude_max(range_t r) { return -r.lo > r.hi ? -r.lo : r.hi; }
+
+static int sigma_of(long long magnitude) {
+  int bits = sfu_aoa_ref_bitlen(magnitude) - 15;
+
+  return bits > 0 ? bits : 0;
+}
+
+static long long truncated(long long energy) {
+  long long value;
+  int shift;
+
+  normalize_energy(energy, &value, &shift);
+  return value << shift;
+}
+
+static void widen(int field, long long lo, long long hi) {
+  if (lo < field_min[field]) {
+    field_min[field] = lo;
+  }
+  if (hi > field_max[field]) {
+    field_max[field] = hi;
+  }
+}
+
+/* an arc of phase, placed on the circle around the nominal value */
+static void widen_arc(int field, long long lo, long long hi, int whole) {
+  long long center = nominal.field[field];
+
+  if (!whole && hi - lo < TURN) {
+    long long start = center + signed16(lo - center);
+    if (start + (hi - lo) < center + TURN / 2) {
+      widen(field, start, start + (hi - lo));
+      return;
+    }
+  }
+  widen(field, center - TURN / 2, center + TURN / 2 - 1);
+}
+
+/* operands of every lag and period for each value of each DC component */
+static void build_operands(long long first_sample, int periods, int linear) {
+  int shift = log2_n - 8;
+  int most = 0;
+  int component;
+  int j;
+
+  box_lags = window + NOISE_TAPS;
+  box_periods = periods;
+  for (component = 0; component < 4; component++) {
+    box_operand[component] =
+        (int *)grow(box_operand[component], &box_size[component],
+                    (size_t)box_count[component] * box_lags * periods * sizeof(int));
+    if (box_count[component] > most) {
+      most = box_count[component];
+    }
+  }
+
+  for (j = 0; j < most; j++) {
+    int dc[4];
+    for (component = 0; component < 4; component++) {
+      int step = j < box_count[component] ? j : box_count[component] - 1;
+      dc[component] = box_lo[component] + step;
+    }
+    if (!linear) {
+      compute_taps(first_sample, period_start, periods, 0, dc, 0);
+    }
+    for (component = 0; component < 4; component++) {
+      int antenna = component >> 1;
+      int part = component & 1;
+      int lag;
+      if (j >= box_count[component]) {
+        continue;
+      }
+      for (lag = 0; lag < box_lags; lag++) {
+        int *row = operand_row(component, j, lag);
+        int s;
+        for (s = 0; s < periods; s++) {
+          long long tap = linear ? (long long)raw_taps[s][antenna][lag][part] -
+                                       (long long)dc[component] * code_sums[s][antenna][lag]
+                                 : taps[s][antenna][lag][part];
+          row[s] = (int)shift_down(tap, shift);
+        }
+      }
+    }
+  }
+}
+
+/* each component's share of every energy sum, lowest and highest over its values */
+static void component_energies(void) {
+  int component;
+
+  for (component = 0; component < 4; component++) {
+    int j;
+    energy_table[component] =
+        (long long *)grow(energy_table[component], &energy_size[component],
+                          (size_t)box_count[component] * box_lags * sizeof(long long));
+    for (j = 0; j < box_count[component]; j++) {
+      long long noise = 0;
+      int lag;
+      for (lag = 0; lag < box_lags; lag++) {
+        const int *row = operand_row(component, j, lag);
+        long long energy = 0;
+        int s;
+        for (s = 0; s < box_periods; s++) {
+          energy += (long long)row[s] * row[s];
+        }
+        energy_table[component][(size_t)j * box_lags + lag] = energy;
+        if (j == 0 || energy < energy_min[component][lag]) {
+          energy_min[component][lag] = energy;
+        }
+        if (j == 0 || energy > energy_max[component][lag]) {
+          energy_max[component][lag] = energy;
+        }
+        if (lag >= window) {
+          noise += energy;
+        }
+      }
+      if (j == 0 || noise < noise_min[component]) {
+        noise_min[component] = noise;
+      }
+      if (j == 0 || noise > noise_max[component]) {
+        noise_max[component] = noise;
+      }
+    }
+  }
+}
+
+/* Range of sum_s o_b o_a at one lag over the pairs of DC values of b and a.
+   Every pair is tried within the budget, and kept for the point by point
+   bounds when they run, and beyond it each period's product range is
+   added. magnitude bounds sum_s |o_b o_a|, for the
+   saturation test. */
+static range_t cross_range(int pair, int lag, long long *magnitude) {
+  int b = pair_b[pair];
+  int a = pair_a[pair];
+  int exact = pair_store || (long long)box_count[b] * box_count[a] * box_periods <= PAIR_BUDGET;
+  range_t result = {0, 0};
+  int s;
+
+  *magnitude = 0;
+  for (s = 0; s < box_periods; s++) {
+    long long low[2];
+    long long high[2];
+    long long product[4];
+    long long top;
+    long long bottom;
+    long long size = 0;
+    int side;
+    int i;
+
+    for (side = 0; side < 2; side++) {
+      int component = side == 0 ? b : a;
+      int j;
+      low[side] = high[side] = operand_row(component, 0, lag)[s];
+      for (j = 1; j < box_count[component]; j++) {
+        long long value = operand_row(component, j, lag)[s];
+        low[side] = value < low[side] ? value : low[side];
+        high[side] = value > high[side] ? value : high[side];
+      }
+    }
+    product[0] = low[0] * low[1];
+    product[1] = low[0] * high[1];
+    product[2] = high[0] * low[1];
+    product[3] = high[0] * high[1];
+    top = bottom = product[0];
+    for (i = 0; i < 4; i++) {
+      long long absolute = product[i] < 0 ? -product[i] : product[i];
+      top = product[i] > top ? product[i] : top;
+      bottom = product[i] < bottom ? product[i] : bottom;
+      size = absolute > size ? absolute : size;
+    }
+    *magnitude += size;
+    result.lo += bottom;
+    result.hi += top;
+  }
+
+  if (exact) {
+    int jb;
+    for (jb = 0; jb < box_count[b]; jb++) {
+      const int *row_b = operand_row(b, jb, lag);
+      int ja;
+      for (ja = 0; ja < box_count[a]; ja++) {
+        const int *row_a = operand_row(a, ja, lag);
+        long long sum = 0;
+        for (s = 0; s < box_periods; s++) {
+          sum += (long long)row_b[s] * row_a[s];
+        }
+        if (pair_store) {
+          pair_table[pair][((size_t)lag * box_count[b] + jb) * box_count[a] + ja] = sum;
+        }
+        if ((jb == 0 && ja == 0) || sum < result.lo) {
+          result.lo = sum;
+        }
+        if ((jb == 0 && ja == 0) || sum > result.hi) {
+          result.hi = sum;
+        }
+      }
+    }
+  }
+  return result;
+}
+
+double sfu_aoa_ref_cordic_margin(long long least) {
+  int bits = sfu_aoa_ref_bitlen(least);
+
+  return cordic_error[bits > 16 ? 16 : bits];
+}
+
+/* Unwrapped arc of the raw phase over a box of P. A small box is run
+   through the CORDIC point by point, a larger one is taken from the angles
+   of its corners with the CORDIC's worst error and the normalization's
+   rounding added. Returns 0 for the whole turn. */
+static int phase_arc(range_t re, range_t im, long long *lo, long long *hi) {
+  long long least = larger(magnitude_min(re), magnitude_min(im));
+  long long most = larger(magnitude_max(re), magnitude_max(im));
+  int sigma_lo = sigma_of(least);
+  int sigma_hi = sigma_of(most);
+  double pairs = 0.0;
+  int sigma;
+
+  if (re.lo <= 0 && re.hi >= 0 && im.lo <= 0 && im.hi >= 0) {
+    return 0;
+  }
+  for (sigma = sigma_lo; sigma <= sigma_hi; sigma++) {
+    pairs += (double)(shift_down(re.hi, sigma) - shift_down(re.lo, sigma) + 1) *
+             (double)(shift_down(im.hi, sigma) - shift_down(im.lo, sigma) + 1);
+  }
+
+  if (pairs <= PHASE_PAIRS) {
+    long long reference = -1;
+    for (sigma = sigma_lo; sigma <= sigma_hi; sigma++) {
+      long long x;
+      for (x = shift_down(re.lo, sigma); x <= shift_down(re.hi, sigma); x++) {
+        long long y;
+        for (y = shift_down(im.lo, sigma); y <= shift_down(im.hi, sigma); y++) {
+          long long value = sfu_aoa_ref_cordic((int)x, (int)y);
+          if (reference < 0) {
+            reference = *lo = *hi = value;
+          } else {
+            value = reference + signed16(value - reference);
+            *lo = value < *lo ? value : *lo;
+            *hi = value > *hi ? value : *hi;
+          }
+        }
+      }
+    }
+    return 1;
+  }
+
+  {
+    double units = TURN / (2.0 * M_PI);
+    double center = atan2(0.5 * ((double)im.lo + (double)im.hi),
+                          0.5 * ((double)re.lo + (double)re.hi)) * units;
+    double low = center;
+    double high = center;
+    double margin;
+    long long shortest = (least >> sigma_hi) - 1;
+    int corner;
+
+    if (shortest < 16) {
+      return 0;
+    }
+    for (corner = 0; corner < 4; corner++) {
+      double x = (double)(corner & 1 ? re.hi : re.lo);
+      double y = (double)(corner & 2 ? im.hi : im.lo);
+      double angle = center + remainder(atan2(y, x) * units - center, (double)TURN);
+      low = angle < low ? angle : low;
+      high = angle > high ? angle : high;
+    }
+    margin = sfu_aoa_ref_cordic_margin(shortest) + asin(sqrt(2.0) / (double)shortest) * units + 1.0;
+    *lo = (long long)floor(low - margin);
+    *hi = (long long)ceil(high + margin);
+  }
+  return 1;
+}
+
+/* table angles over clamped calibrated phases from lo to hi */
+static void angle_over(int lo, int hi, long long *angle_lo, long long *angle_hi) {
+  int psi = lo;
+
+  while (psi <= hi) {
+    int next = ((psi + 32768) / 1024 + 1) * 1024 - 32768;
+    int end = next - 1 < hi ? next - 1 : hi;
+    int first = sfu_aoa_ref_interpolate(psi);
+    int last = sfu_aoa_ref_interpolate(end);
+    long long low = first < last ? first : last;
+    long long high = first > last ? first : last;
+    *angle_lo = low < *angle_lo ? low : *angle_lo;
+    *angle_hi = high > *angle_hi ? high : *angle_hi;
+    psi = next;
+  }
+}
+
+/* Calibrated phase, clamp and angle of a raw-phase arc, with the flags of a
+   phase inside and outside the span. */
+static void span_bounds(long long raw_lo, long long raw_hi, int whole, int *inside,
+                        int *outside) {
+  int piece_lo[2];
+  int piece_hi[2];
+  int pieces = 1;
+  long long angle_lo = 1LL << 40;
+  long long angle_hi = -(1LL << 40);
+  long long clamp_lo = 1LL << 40;
+  long long clamp_hi = -(1LL << 40);
+  int i;
+
+  widen_arc(SFU_AOA_REF_F_CAL_PHASE, raw_lo - offset, raw_hi - offset, whole);
+  if (whole || raw_hi - raw_lo >= TURN - 1) {
+    piece_lo[0] = -TURN / 2;
+    piece_hi[0] = TURN / 2 - 1;
+  } else {
+    long long start = signed16(raw_lo - offset);
+    long long end = start + (raw_hi - raw_lo);
+    piece_lo[0] = (int)start;
+    piece_hi[0] = (int)(end < TURN / 2 ? end : TURN / 2 - 1);
+    if (end >= TURN / 2) {
+      piece_lo[1] = -TURN / 2;
+      piece_hi[1] = (int)(end - TURN);
+      pieces = 2;
+    }
+  }
+
+  for (i = 0; i < pieces; i++) {
+    int above = span_lo > span_hi + 1 ? span_lo : span_hi + 1;
+    int middle_lo = piece_lo[i] > span_lo ? piece_lo[i] : span_lo;
+    int middle_hi = piece_hi[i] < span_hi ? piece_hi[i] : span_hi;
+    if (piece_lo[i] < span_lo) {
+      *outside = 1;
+      angle_over(span_lo, span_lo, &angle_lo, &angle_hi);
+      clamp_lo = span_lo < clamp_lo ? span_lo : clamp_lo;
+      clamp_hi = span_lo > clamp_hi ? span_lo : clamp_hi;
+    }
+    if (piece_hi[i] >= above) {
+      *outside = 1;
+      angle_over(span_hi, span_hi, &angle_lo, &angle_hi);
+      clamp_lo = span_hi < clamp_lo ? span_hi : clamp_lo;
+      clamp_hi = span_hi > clamp_hi ? span_hi : clamp_hi;
+    }
+    if (middle_lo <= middle_hi) {
+      *inside = 1;
+      angle_over(middle_lo, middle_hi, &angle_lo, &angle_hi);
+      clamp_lo = middle_lo < clamp_lo ? middle_lo : clamp_lo;
+      clamp_hi = middle_hi > clamp_hi ? middle_hi : clamp_hi;
+    }
+  }
+  widen(SFU_AOA_REF_F_ANGLE, angle_lo, angle_hi);
+  widen(SFU_AOA_REF_F_PSI_CLAMPED, clamp_lo, clamp_hi);
+}
+
+/* coherence over a box of P and ranges of E_A and E_B */
+static void coherence_bounds(range_t re, range_t im, range_t e_a, range_t e_b) {
+  long long grain = 1LL << sigma_of(larger(magnitude_max(re), magnitude_max(im)));
+  long long re_lo = magnitude_min(re) > grain ? magnitude_min(re) - grain : 0;
+  long long im_lo = magnitude_min(im) > grain ? magnitude_min(im) - grain : 0;
+  long long re_hi = magnitude_max(re) + grain;
+  long long im_hi = magnitude_max(im) + grain;
+  wide_t top_lo = (wide_t)re_lo * (wide_t)re_lo + (wide_t)im_lo * (wide_t)im_lo;
+  wide_t top_hi = (wide_t)re_hi * (wide_t)re_hi + (wide_t)im_hi * (wide_t)im_hi;
+  wide_t bottom;
+  wide_t quotient;
+  long long lo = 0;
+  long long hi = 0;
+
+  if (e_a.hi > 0 && e_b.hi > 0) {
+    bottom = (wide_t)truncated(larger(e_a.lo, 1)) * (wide_t)truncated(larger(e_b.lo, 1));
+    quotient = (top_hi << 15) / bottom;
+    hi = quotient > QUALITY_MAX ? QUALITY_MAX : (long long)quotient;
+    if (e_a.lo > 0 && e_b.lo > 0) {
+      bottom = (wide_t)truncated(e_a.hi) * (wide_t)truncated(e_b.hi);
+      quotient = (top_lo << 15) / bottom;
+      lo = quotient > QUALITY_MAX ? QUALITY_MAX : (long long)quotient;
+    }
+  }
+  widen(SFU_AOA_REF_F_COHERENCE, lo, hi);
+}
+
+static void widen_sigma(int field, range_t part, int sigma_lo, int sigma_hi) {
+  int sigma;
+
+  for (sigma = sigma_lo; sigma <= sigma_hi; sigma++) {
+    widen(field, shift_down(part.lo, sigma), shift_down(part.hi, sigma));
+  }
+}
+
+static void widen_result(const result_t *point) {
   int field;
 
   for (field = 0; field < SFU_AOA_REF_FIELDS; field++) {
-    long long value = candidate->field[field];
+    long long value = point->field[field];
     if (circular_field(field)) {
-      value = nominal.field[field] + signed16(value - nominal.field[field]);
-    }
-    if (value < field_min[field]) {
-      field_min[field] = value;
-    }
-    if (value > field_max[field]) {
-      field_max[field] = value;
+      widen_arc(field, value, value, 0);
+    } else {
+      widen(field, value, value);
     }
   }
-  status_mask |= 1 << (int)candidate->field[SFU_AOA_REF_F_STATUS];
+  status_mask |= 1 << (int)point->field[SFU_AOA_REF_F_STATUS];
 }
 
-/* values of one DC component on the bounds grid */
-static int grid_values(int lo, int hi, int *values) {
-  int count = hi - lo + 1;
+static long long clamp_energy(long long sum, int *saturated) {
+  if (sum > ENERGY_MAX) {
+    *saturated = 1;
+    return ENERGY_MAX;
+  }
+  return sum;
+}
+
+/* Every point of the box through the sums, threshold, path and entry
+   fields, from each component's energies and each pair's products. Only
+   the taps that can lead get their P. */
+static void point_bounds(int periods, long long first_sample, const int *candidate) {
+  static result_t point;
+  long long a_sum[MAX_LAGS];
+  int j[4];
+
+  memset(&point, 0, sizeof(point));
+  for (j[0] = 0; j[0] < box_count[0]; j[0]++) {
+    for (j[1] = 0; j[1] < box_count[1]; j[1]++) {
+      int lag;
+      for (lag = 0; lag < box_lags; lag++) {
+        a_sum[lag] = energy_table[0][(size_t)j[0] * box_lags + lag] +
+                     energy_table[1][(size_t)j[1] * box_lags + lag];
+      }
+      for (j[2] = 0; j[2] < box_count[2]; j[2]++) {
+        for (j[3] = 0; j[3] < box_count[3]; j[3]++) {
+          int saturated = 0;
+          int k;
+          for (lag = 0; lag < box_lags; lag++) {
+            long long a = clamp_energy(a_sum[lag], &saturated);
+            long long b = clamp_energy(energy_table[2][(size_t)j[2] * box_lags + lag] +
+                                           energy_table[3][(size_t)j[3] * box_lags + lag],
+                                       &saturated);
+            if (lag < window) {
+              point.e_a[lag] = a;
+              point.e_b[lag] = b;
+            } else {
+              point.n_a[lag - window] = a;
+              point.n_b[lag - window] = b;
+            }
+          }
+          for (k = 0; k < window; k++) {
+            if (!candidate[k]) {
+              continue;
+            }
+            point.p_re[k] =
+                pair_table[0][((size_t)k * box_count[2] + j[2]) * box_count[0] + j[0]] +
+                pair_table[1][((size_t)k * box_count[3] + j[3]) * box_count[1] + j[1]];
+            point.p_im[k] =
+                pair_table[2][((size_t)k * box_count[3] + j[3]) * box_count[0] + j[0]] -
+                pair_table[3][((size_t)k * box_count[2] + j[2]) * box_count[1] + j[1]];
+          }
+          finish(periods, frame_base_time, frame_drift, frame_slip_start, period_start,
+                 first_sample, saturated, &point);
+          widen_result(&point);
+        }
+      }
+    }
+  }
+}
+
+/* The bounds of every field over the box of DC estimates lo to hi. The
+   energies and the noise floor are exact over the box, because each is a
+   sum of one-component terms, and each half of Re P and Im P is exact over
+   its two components. A box of up to 2^20 points then goes through the
+   rest point by point. A larger one, or one where P could saturate, takes
+   path, threshold, phase, C and the angle by interval steps. */
+static int dc_bounds(long long first_sample, long long last_cycle, int periods, const int *lo,
+                      const int *hi) {
+  range_t e_a[MAX_W];
+  range_t e_b[MAX_W];
+  range_t energy[MAX_W];
+  range_t re[MAX_W];
+  range_t im[MAX_W];
+  range_t floor_range;
+  range_t peak;
+  range_t threshold;
+  int raw_min[4];
+  int raw_max[4];
+  int linear = 1;
+  int saturation = 0;
+  int saturation_certain = 0;
+  int sum_saturation = 0;
+  int candidate[MAX_W];
+  long long points;
+  int certain = 0;
+  long long c;
+  int noise_linear = 1;
+  int k;
   int i;
 
-  if (count <= GRID_VALUES) {
-    for (i = 0; i < count; i++) {
-      values[i] = lo + i;
+  for (i = 0; i < 4; i++) {
+    box_lo[i] = lo[i];
+    box_count[i] = hi[i] - lo[i] + 1;
+    raw_min[i] = 1 << 20;
+    raw_max[i] = -(1 << 20);
+  }
+  for (c = first_sample >> 1; c <= last_cycle; c++) {
+    cycle_t *cy = cycle_at(c);
+    int antenna;
+    for (antenna = 0; antenna < 2; antenna++) {
+      int j;
+      if (!(cy->valid >> antenna & 1)) {
+        continue;
+      }
+      for (j = 0; j < 4; j++) {
+        int value = 4 * cy->raw[antenna][j];
+        int slot = antenna * 2 + (j & 1);
+        raw_min[slot] = value < raw_min[slot] ? value : raw_min[slot];
+        raw_max[slot] = value > raw_max[slot] ? value : raw_max[slot];
+      }
     }
-    return count;
   }
-  for (i = 0; i < GRID_VALUES; i++) {
-    values[i] = lo + (int)(((long long)(hi - lo) * i + (GRID_VALUES - 1) / 2) / (GRID_VALUES - 1));
+  for (i = 0; i < 4; i++) {
+    if (raw_max[i] - lo[i] > 511 || raw_min[i] - hi[i] < -512) {
+      linear = 0;
+    }
   }
-  return GRID_VALUES;
+
+  /* operands and energies */
+  build_operands(first_sample, periods, linear);
+  component_energies();
+  for (k = 0; k < window; k++) {
+    long long a_lo = energy_min[0][k] + energy_min[1][k];
+    long long a_hi = energy_max[0][k] + energy_max[1][k];
+    long long b_lo = energy_min[2][k] + energy_min[3][k];
+    long long b_hi = energy_max[2][k] + energy_max[3][k];
+    saturation |= a_hi > ENERGY_MAX || b_hi > ENERGY_MAX;
+    saturation_certain |= a_lo > ENERGY_MAX || b_lo > ENERGY_MAX;
+    e_a[k].lo = smaller(a_lo, ENERGY_MAX);
+    e_a[k].hi = smaller(a_hi, ENERGY_MAX);
+    e_b[k].lo = smaller(b_lo, ENERGY_MAX);
+    e_b[k].hi = smaller(b_hi, ENERGY_MAX);
+    energy[k].lo = e_a[k].lo + e_b[k].lo;
+    energy[k].hi = e_a[k].hi + e_b[k].hi;
+  }
+
+  /* noise floor */
+  floor_range.lo = 0;
+  floor_range.hi = 0;
+  for (i = window; i < box_lags; i++) {
+    long long a_lo = energy_min[0][i] + energy_min[1][i];
+    long long a_hi = energy_max[0][i] + energy_max[1][i];
+    long long b_lo = energy_min[2][i] + energy_min[3][i];
+    long long b_hi = energy_max[2][i] + energy_max[3][i];
+    if (a_hi > ENERGY_MAX || b_hi > ENERGY_MAX) {
+      noise_linear = 0;
+      saturation = 1;
+    }
+    saturation_certain |= a_lo > ENERGY_MAX || b_lo > ENERGY_MAX;
+    floor_range.lo += smaller(a_lo, ENERGY_MAX) + smaller(b_lo, ENERGY_MAX);
+    floor_range.hi += smaller(a_hi, ENERGY_MAX) + smaller(b_hi, ENERGY_MAX);
+  }
+  if (noise_linear) {
+    floor_range.lo = noise_min[0] + noise_min[1] + noise_min[2] + noise_min[3];
+    floor_range.hi = noise_max[0] + noise_max[1] + noise_max[2] + noise_max[3];
+  }
+  floor_range.lo >>= 2;
+  floor_range.hi >>= 2;
+  widen(SFU_AOA_REF_F_FLOOR, floor_range.lo, floor_range.hi);
+
+  /* Re P and Im P */
+  points = (long long)box_count[0] * box_count[1] * box_count[2] * box_count[3];
+  pair_store = points <= POINT_BUDGET;
+  for (i = 0; i < 4; i++) {
+    long long size = (long long)box_count[pair_b[i]] * box_count[pair_a[i]];
+    pair_store &= size <= PAIR_TABLE && size * periods <= PAIR_BUDGET;
+  }
+  for (i = 0; i < 4 && pair_store; i++) {
+    size_t size = (size_t)box_count[pair_b[i]] * box_count[pair_a[i]];
+    pair_table[i] = (long long *)grow(pair_table[i], &pair_size[i],
+                                      (size_t)window * size * sizeof(long long));
+  }
+  for (k = 0; k < window; k++) {
+    long long size[4];
+    range_t re_a = cross_range(0, k, &size[0]);
+    range_t re_b = cross_range(1, k, &size[1]);
+    range_t im_a = cross_range(2, k, &size[2]);
+    range_t im_b = cross_range(3, k, &size[3]);
+    re[k].lo = re_a.lo + re_b.lo;
+    re[k].hi = re_a.hi + re_b.hi;
+    im[k].lo = im_a.lo - im_b.hi;
+    im[k].hi = im_a.hi - im_b.lo;
+    if (size[0] + size[1] > SUM_MAX) {
+      re[k].lo = SUM_MIN;
+      re[k].hi = SUM_MAX;
+      saturation = 1;
+      sum_saturation = 1;
+    }
+    if (size[2] + size[3] > SUM_MAX) {
+      im[k].lo = SUM_MIN;
+      im[k].hi = SUM_MAX;
+      saturation = 1;
+      sum_saturation = 1;
+    }
+  }
+
+  /* threshold and the taps that can lead */
+  peak.lo = 0;
+  peak.hi = 0;
+  for (k = 0; k < window; k++) {
+    peak.lo = larger(energy[k].lo, peak.lo);
+    peak.hi = larger(energy[k].hi, peak.hi);
+  }
+  threshold.lo = sfu_aoa_ref_threshold(floor_range.lo, peak.lo, noise_factor, peak_frac);
+  threshold.hi = sfu_aoa_ref_threshold(floor_range.hi, peak.hi, noise_factor, peak_frac);
+  for (k = 0; k < window; k++) {
+    candidate[k] = !certain && energy[k].hi > threshold.lo;
+    certain |= energy[k].lo > threshold.hi;
+  }
+  if (pair_store && !sum_saturation) {
+    point_bounds(periods, first_sample, candidate);
+    return linear;
+  }
+
+  widen(SFU_AOA_REF_F_PEAK, peak.lo, peak.hi);
+  widen(SFU_AOA_REF_F_THRESHOLD, threshold.lo, threshold.hi);
+  if (saturation) {
+    widen(SFU_AOA_REF_F_SATURATION, 0, 1);
+    status_mask |= 1 << SFU_AOA_REF_SATURATED;
+  }
+
+  for (k = 0; k < window; k++) {
+    long long time;
+    int inside = 0;
+    int outside = 0;
+    int whole;
+    long long raw_lo = 0;
+    long long raw_hi = 0;
+    int sigma_lo;
+    int sigma_hi;
+
+    if (!candidate[k]) {
+      continue;
+    }
+
+    /* tap k can be the path */
+    widen(SFU_AOA_REF_F_HAS_PATH, 1, 1);
+    widen(SFU_AOA_REF_F_TAP, k, k);
+    time = sample_time(first_sample + period_start[periods - 1] + k);
+    widen(SFU_AOA_REF_F_PATH_TIME, time, time);
+    widen(SFU_AOA_REF_F_ENERGY, energy[k].lo, energy[k].hi);
+    widen(SFU_AOA_REF_F_E_A, e_a[k].lo, e_a[k].hi);
+    widen(SFU_AOA_REF_F_E_B, e_b[k].lo, e_b[k].hi);
+    widen(SFU_AOA_REF_F_P_RE, re[k].lo, re[k].hi);
+    widen(SFU_AOA_REF_F_P_IM, im[k].lo, im[k].hi);
+    widen(SFU_AOA_REF_F_RATIO, sfu_aoa_ref_ratio(e_a[k].hi, e_b[k].lo),
+          sfu_aoa_ref_ratio(e_a[k].lo, e_b[k].hi));
+    coherence_bounds(re[k], im[k], e_a[k], e_b[k]);
+
+    sigma_lo = sigma_of(larger(magnitude_min(re[k]), magnitude_min(im[k])));
+    sigma_hi = sigma_of(larger(magnitude_max(re[k]), magnitude_max(im[k])));
+    widen(SFU_AOA_REF_F_SIGMA, sigma_lo, sigma_hi);
+    widen_sigma(SFU_AOA_REF_F_X, re[k], sigma_lo, sigma_hi);
+    widen_sigma(SFU_AOA_REF_F_Y, im[k], sigma_lo, sigma_hi);
+
+    whole = !phase_arc(re[k], im[k], &raw_lo, &raw_hi);
+    widen_arc(SFU_AOA_REF_F_RAW_PHASE, raw_lo, raw_hi, whole);
+    span_bounds(raw_lo, raw_hi, whole, &inside, &outside);
+    if (!saturation_certain) {
+      if (k == 0) {
+        status_mask |= 1 << SFU_AOA_REF_FIRST_TAP;
+      } else {
+        status_mask |= inside ? 1 << SFU_AOA_REF_OK : 0;
+        status_mask |= outside ? 1 << SFU_AOA_REF_OUTSIDE_SPAN : 0;
+      }
+    }
+  }
+
+  /* no tap over the threshold leaves the path fields at zero */
+  if (!certain) {
+    int field;
+    for (field = SFU_AOA_REF_F_ANGLE; field < SFU_AOA_REF_FIELDS; field++) {
+      if (circular_field(field)) {
+        widen_arc(field, 0, 0, 0);
+      } else if (field != SFU_AOA_REF_F_FLOOR && field != SFU_AOA_REF_F_SLIP_START &&
+                 field != SFU_AOA_REF_F_BASE_TIME && field != SFU_AOA_REF_F_DRIFT &&
+                 field != SFU_AOA_REF_F_MARKER_BASE && field != SFU_AOA_REF_F_SATURATION &&
+                 field != SFU_AOA_REF_F_THRESHOLD && field != SFU_AOA_REF_F_PEAK) {
+        widen(field, 0, 0);
+      }
+    }
+    if (!saturation_certain) {
+      status_mask |= 1 << SFU_AOA_REF_NO_PATH;
+    }
+  }
+  if (saturation_certain) {
+    status_mask = 1 << SFU_AOA_REF_SATURATED;
+  }
+  return linear;
 }
 
 static long long find_sample(long long time) {
@@ -854,7 +1587,6 @@ int sfu_aoa_ref_frame(long long base_time, int symbols, int drift, int slip_star
   int lo[4];
   int hi[4];
   int dc_on = 0;
-  result_t candidate;
   int field;
   int i;
 
@@ -941,89 +1673,28 @@ int sfu_aoa_ref_frame(long long base_time, int symbols, int drift, int slip_star
     field_max[field] = nominal.field[field];
   }
   status_mask = 1 << (int)nominal.field[SFU_AOA_REF_F_STATUS];
+  frame_first_sample = first_sample;
+  frame_base_time = base_time;
+  frame_drift = drift;
+  frame_slip_start = slip_start;
+  for (i = 0; i < 4; i++) {
+    box_lo[i] = 0;
+    box_count[i] = 1;
+  }
   if (!dc_on) {
     return SFU_AOA_REF_DONE;
   }
 
   /* bounds over the possible freezes, a quarter step wider each way */
-  {
-    int values[4][GRID_VALUES];
-    int counts[4];
-    int linear = 1;
-    int raw_min[4];
-    int raw_max[4];
-    int index[4];
-    int restore_taps = 0;
-
-    for (i = 0; i < 4; i++) {
-      if (lo[i] > hi[i]) {
-        lo[i] = hi[i] = 0;
-      }
-      lo[i] -= 1;
-      hi[i] += 1;
-      counts[i] = grid_values(lo[i], hi[i], values[i]);
-      raw_min[i] = 1 << 20;
-      raw_max[i] = -(1 << 20);
+  for (i = 0; i < 4; i++) {
+    if (lo[i] > hi[i]) {
+      lo[i] = hi[i] = 0;
     }
-    for (c = first_sample >> 1; c <= last_cycle; c++) {
-      cycle_t *cy = cycle_at(c);
-      int antenna;
-      for (antenna = 0; antenna < 2; antenna++) {
-        int j;
-        if (!(cy->valid >> antenna & 1)) {
-          continue;
-        }
-        for (j = 0; j < 4; j++) {
-          int value = 4 * cy->raw[antenna][j];
-          int slot = antenna * 2 + (j & 1);
-          raw_min[slot] = value < raw_min[slot] ? value : raw_min[slot];
-          raw_max[slot] = value > raw_max[slot] ? value : raw_max[slot];
-        }
-      }
-    }
-    for (i = 0; i < 4; i++) {
-      if (raw_max[i] - lo[i] > 511 || raw_min[i] - hi[i] < -512) {
-        linear = 0;
-      }
-    }
-
-    /* With saturation in play the taps are no longer linear in the DC, so
-       only the corners of the grid are computed, sample by sample. */
-    if (!linear) {
-      for (i = 0; i < 4; i++) {
-        values[i][1] = hi[i];
-        values[i][0] = lo[i];
-        counts[i] = lo[i] == hi[i] ? 1 : 2;
-      }
-      restore_taps = 1;
-    }
-
-    for (index[0] = 0; index[0] < counts[0]; index[0]++) {
-      for (index[1] = 0; index[1] < counts[1]; index[1]++) {
-        for (index[2] = 0; index[2] < counts[2]; index[2]++) {
-          for (index[3] = 0; index[3] < counts[3]; index[3]++) {
-            int dc[4];
-            for (i = 0; i < 4; i++) {
-              dc[i] = values[i][index[i]];
-            }
-            if (linear) {
-              taps_to_operands(symbols, dc, 1);
-            } else {
-              compute_taps(first_sample, period_start, symbols, 0, dc, 0);
-              taps_to_operands(symbols, NULL, 0);
-            }
-            evaluate(symbols, base_time, drift, slip_start, period_start, first_sample,
-                     &candidate);
-            widen_bounds(&candidate);
-          }
-        }
-      }
-    }
-
-    /* the taps of the nominal result stay readable */
-    if (restore_taps) {
-      compute_taps(first_sample, period_start, symbols, 1, NULL, 0);
-    }
+    lo[i] -= 1;
+    hi[i] += 1;
+  }
+  if (!dc_bounds(first_sample, last_cycle, symbols, lo, hi)) {
+    compute_taps(first_sample, period_start, symbols, 1, NULL, 0);
   }
   return SFU_AOA_REF_DONE;
 }
@@ -1094,6 +1765,34 @@ long long sfu_aoa_ref_field_max(int field) {
 }
 
 int sfu_aoa_ref_status_mask(void) { return status_mask; }
+
+/* sweeps of the bounds */
+int sfu_aoa_ref_dc_box(int component, int end) {
+  if (component < 0 || component > 3) {
+    return 0;
+  }
+  return box_lo[component] + (end ? box_count[component] - 1 : 0);
+}
+
+void sfu_aoa_ref_try_dc(int a_i, int a_q, int b_i, int b_q) {
+  int dc[4];
+
+  if (frame_periods < 1) {
+    return;
+  }
+  dc[0] = a_i;
+  dc[1] = a_q;
+  dc[2] = b_i;
+  dc[3] = b_q;
+  compute_taps(frame_first_sample, period_start, frame_periods, 0, dc, 0);
+  taps_to_operands(frame_periods, NULL, 0);
+  evaluate(frame_periods, frame_base_time, frame_drift, frame_slip_start, period_start,
+           frame_first_sample, &trial);
+}
+
+long long sfu_aoa_ref_try_field(int field) {
+  return field >= 0 && field < SFU_AOA_REF_FIELDS ? trial.field[field] : 0;
+}
 
 static const char *const field_names[SFU_AOA_REF_ENTRY_FIELDS] = {
     "status",   "tag",   "periods", "angle", "calibrated phase", "raw phase", "tap",

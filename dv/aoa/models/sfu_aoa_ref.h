@@ -15,18 +15,17 @@ extern "C" {
  * With FE_CFG = 0 every field is exact. With DC removal on, the block
  * freezes its estimate at detection, which the ports do not show. The
  * model takes its nominal fields from a freeze at sample b_0 - N, and
- * its bounds from every freeze point from b_0 - 2N - 32 to b_0, with one
- * quarter step of margin on each DC component. Each component's range is
- * taken at up to five values, ends included, in every combination, or at
- * its ends alone when a corrected sample could saturate. A field v of the
- * block must then lie within sfu_aoa_ref_field_min and _max, and its status
- * must be in sfu_aoa_ref_status_mask. For the raw and calibrated phases the
- * bounds are unwrapped around the nominal value c, so v passes when
- * c + ((v - c) mod 2^16, read as signed) lies within them. The bounds hold
- * when every frame of status 0 to 4 goes through sfu_aoa_ref_frame in order
- * and at least 16 * 2^k cycles of valid pairs (k the DC shift) separate a
- * push from the next frame's b_0 - 2N, because the model does not see the
- * freeze of a frame that ends with an error.
+ * its bounds from the box of estimates that any freeze from
+ * b_0 - 2N - 32 to b_0 could leave, with one quarter step of margin on
+ * each DC component. Every integer point of the box is covered. A field v
+ * of the block must then lie within sfu_aoa_ref_field_min and _max, and
+ * its status must be in sfu_aoa_ref_status_mask. For the raw and
+ * calibrated phases the bounds are unwrapped around the nominal value c,
+ * so v passes when c + ((v - c) mod 2^16, read as signed) lies within
+ * them. The bounds hold when every frame of status 0 to 4 goes through
+ * sfu_aoa_ref_frame in order and at least 16 * 2^k cycles of valid pairs
+ * (k the DC shift) separate a push from the next frame's b_0 - 2N, because
+ * the model does not see the freeze of a frame that ends with an error.
  */
 
 /* setup, all mirrors of the block's registers */
@@ -74,6 +73,15 @@ int sfu_aoa_ref_status_mask(void);
 int sfu_aoa_ref_check_entry(int w0, int w1, int w2, int w3, int w4, int w5,
                             int w6, int w7, int w8, int w9);
 
+/* sweeps of the bounds. dc_box gives the last frame's box, its lowest (end
+   0) or highest (end 1) estimate of component A I, A Q, B I or B Q.
+   try_dc computes that frame again with the estimates held at the given
+   values, and try_field reads the result. sfu_aoa_ref_tap then gives the
+   taps of the last try. */
+int sfu_aoa_ref_dc_box(int component, int end);
+void sfu_aoa_ref_try_dc(int a_i, int a_q, int b_i, int b_q);
+long long sfu_aoa_ref_try_field(int field);
+
 /* intermediate values of the last frame */
 int sfu_aoa_ref_tap(int antenna, int period, int lag, int part);
 long long sfu_aoa_ref_sum(int kind, int k);
@@ -86,9 +94,12 @@ long long sfu_aoa_ref_period_base(long long base_time, int drift,
 long long sfu_aoa_ref_marker_base(long long base_time, int symbols, int drift,
                                   int slip_start);
 
-/* arithmetic steps */
+/* arithmetic steps. cordic_margin is the largest distance in LSB from
+   atan2 that the bounds allow the CORDIC for inputs whose larger magnitude
+   is at least the given value. */
 int sfu_aoa_ref_bitlen(long long value);
 int sfu_aoa_ref_cordic(int x, int y);
+double sfu_aoa_ref_cordic_margin(long long least);
 int sfu_aoa_ref_interpolate(int psi);
 long long sfu_aoa_ref_threshold(long long noise_floor, long long peak,
                                 int noise_factor, int peak_frac);

@@ -122,6 +122,27 @@ static void test_cordic(void) {
   /* The specified arithmetic misses this bound by up to about 4.5 LSB, which
      the README lists as a known issue. */
   check_known(worst <= 2.0, "CORDIC within 2 LSB of atan2, normalized vectors", worst, 2.0);
+
+  /* the error table of the DC bounds, every input up to 1,023 and random ones above */
+  worst = -1e9;
+  for (i = 0; i < (1 << 22) + 400000; i++) {
+    int x = i < (1 << 22) ? (i & 2047) - 1024 : (int)(lcg_next() % 65536) - 32768;
+    int y = i < (1 << 22) ? (i >> 11) - 1024 : (int)(lcg_next() % 65536) - 32768;
+    int larger = abs(x) > abs(y) ? abs(x) : abs(y);
+    double truth = atan2((double)y, (double)x) / (2.0 * M_PI) * 65536.0;
+    double error = fabs(remainder((double)sfu_aoa_ref_cordic(x, y) - truth, 65536.0));
+    if (i >= (1 << 22) && i % 2 == 0) {
+      x >>= lcg_next() % 15;
+      y >>= lcg_next() % 15;
+      larger = abs(x) > abs(y) ? abs(x) : abs(y);
+      truth = atan2((double)y, (double)x) / (2.0 * M_PI) * 65536.0;
+      error = fabs(remainder((double)sfu_aoa_ref_cordic(x, y) - truth, 65536.0));
+    }
+    if (larger > 0 && error - sfu_aoa_ref_cordic_margin(larger) > worst) {
+      worst = error - sfu_aoa_ref_cordic_margin(larger);
+    }
+  }
+  check(worst <= 0.0, "CORDIC within the error table of the DC bounds, LSB to spare", -worst, 0.0);
 }
 
 static void test_interpolation(void) {
@@ -696,96 +717,220 @@ static void test_channel(double angle, double chain_phase, double gain_db, doubl
   }
 }
 
-/* DC removal on, against a noisy channel frame: the same stream computed
-   again with the freeze placed early and late in the bounds' window must
-   fall within the bounds of the model's own freeze at b_0 - N. */
-static long long dc_stream(int freeze_eighths, long long *first_sample) {
-  const int n = 1024;
-  const int w = 32;
-  const int preamble = 40;
-  long long c;
-  long long cycles;
-  long long base_time;
+/* DC removal on, against noisy channel frames. The bounds are checked at
+   every corner and at random points of the box of DC estimates, and against
+   the same codes computed again with the freeze placed every 8 samples (every
+   32 at N = 1,024) across the whole window from b_0 - 2N - 32 to b_0. */
+typedef struct {
+  const char *name;
+  int n;
+  int w;
+  int shift;
+  double snr_db;
+  double amplitude;
+  double dc;
+  int periods;
+  int freezes;
+  int points;
+} dc_case_t;
+
+typedef struct {
+  long long low[SFU_AOA_REF_ENTRY_FIELDS];
+  long long high[SFU_AOA_REF_ENTRY_FIELDS];
+  long long center[SFU_AOA_REF_ENTRY_FIELDS];
+  int mask;
+} dc_bounds_t;
+
+static int (*stream_codes)[8] = NULL;
+static long long stream_length = 0;
+static long long stream_first = 0;
+
+static void dc_setup(const dc_case_t *run) {
   int k;
 
-  sfu_model_init(77, n);
-  sfu_aoa_ref_init(n, w);
+  sfu_aoa_ref_init(run->n, run->w);
+  sfu_aoa_ref_set_dc_shift(run->shift);
   sfu_aoa_ref_load_ideal_table();
   lcg_state = 11;
-  for (k = 0; k < n / 4; k++) {
+  for (k = 0; k < run->n / 4; k++) {
     int chip = (int)(lcg_next() % 3) - 1;
     sfu_model_set_chip(k, chip);
     sfu_aoa_ref_set_chip(k, chip);
   }
-  sfu_model_set_link(10.0, 6.0, 0.0, 12.0, 0);
-  sfu_model_set_adc(2.5, -1.5, 30.0);
+}
+
+/* the channel's codes, kept for the runs with a given freeze */
+static long long dc_stream(const dc_case_t *run, long long *first_sample) {
+  const int preamble = run->periods + 3;
+  long long c;
+
+  sfu_model_init(77, run->n);
+  dc_setup(run);
+  sfu_model_set_link(run->snr_db, 6.0, 0.0, 12.0, 0);
+  sfu_model_set_adc(run->dc, -run->dc / 2.0, run->amplitude);
   sfu_model_set_path_angle(0, 0.4, 0.0);
   sfu_model_add_path(3.0, -4.0, 1.0);
   sfu_model_set_path_angle(1, -0.8, 0.0);
-  sfu_model_set_antenna_b(0.3, 0.5, -3.0, 1.0);
-  sfu_model_remote_tx(sfu_model_remote_time(64LL * 2 * 60000 + 64LL * preamble * n), preamble);
+  sfu_model_set_antenna_b(0.3, 0.5, -run->dc, run->dc);
+  sfu_model_remote_tx(sfu_model_remote_time(64LL * 2 * 8000 + 64LL * preamble * run->n),
+                      preamble);
 
-  cycles = (long long)(sfu_model_marker_end_phys() / 128.0) + 1000;
-  for (c = 0; c < cycles; c++) {
-    int codes[8];
+  stream_length = (long long)(sfu_model_marker_end_phys() / 128.0) + 1000;
+  free(stream_codes);
+  stream_codes = (int (*)[8])malloc((size_t)stream_length * sizeof(*stream_codes));
+  if (stream_codes == NULL) {
+    printf("out of memory\n");
+    exit(1);
+  }
+  for (c = 0; c < stream_length; c++) {
+    int *codes = stream_codes[c];
     sfu_aoa_ref_drive(128 * c, 128 * c, 1, &codes[0], &codes[1], &codes[2], &codes[3],
                       &codes[4], &codes[5], &codes[6], &codes[7]);
   }
-  *first_sample = (long long)floor(sfu_model_frame_start_phys() / 64.0 + 0.5) - 3 * w / 4 + 2 * n;
-  base_time = 64 * *first_sample;
-  if (freeze_eighths >= 0) {
-    sfu_aoa_ref_set_freeze_time(((*first_sample - (long long)n * freeze_eighths / 8) >> 1) * 128);
+  stream_first =
+      (long long)floor(sfu_model_frame_start_phys() / 64.0 + 0.5) - 3 * run->w / 4 + 2 * run->n;
+  *first_sample = stream_first;
+  return 64 * stream_first;
+}
+
+static long long dc_replay(const dc_case_t *run, long long freeze_before) {
+  long long c;
+
+  dc_setup(run);
+  for (c = 0; c < stream_length; c++) {
+    const int *codes = stream_codes[c];
+    sfu_aoa_ref_record(128 * c, 1, codes[0], codes[1], codes[2], codes[3], 1, codes[4],
+                       codes[5], codes[6], codes[7]);
   }
-  return base_time;
+  sfu_aoa_ref_set_freeze_time(((stream_first - freeze_before) >> 1) * 128);
+  return 64 * stream_first;
+}
+
+/* one result against the bounds, as the scoreboard compares an entry */
+static int dc_within(const dc_bounds_t *bounds, const long long *value, const char *what) {
+  int field;
+  int inside = 1;
+
+  if (!(bounds->mask >> (int)value[SFU_AOA_REF_F_STATUS] & 1)) {
+    printf("info %s: status %lld outside mask 0x%x\n", what, value[SFU_AOA_REF_F_STATUS],
+           bounds->mask);
+    inside = 0;
+  }
+  for (field = SFU_AOA_REF_F_SYMBOLS; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
+    long long got = value[field];
+    if (field == SFU_AOA_REF_F_RAW_PHASE || field == SFU_AOA_REF_F_CAL_PHASE) {
+      long long step = (got - bounds->center[field]) & 0xFFFF;
+      got = bounds->center[field] + (step >= 0x8000 ? step - 0x10000 : step);
+    }
+    if (got < bounds->low[field] || got > bounds->high[field]) {
+      printf("info %s: field %d is %lld outside %lld to %lld\n", what, field, got,
+             bounds->low[field], bounds->high[field]);
+      inside = 0;
+    }
+  }
+  return inside;
+}
+
+static void test_dc_case(const dc_case_t *run) {
+  dc_bounds_t bounds;
+  long long value[SFU_AOA_REF_ENTRY_FIELDS];
+  long long seen_lo[SFU_AOA_REF_ENTRY_FIELDS];
+  long long seen_hi[SFU_AOA_REF_ENTRY_FIELDS];
+  long long first_sample;
+  long long base_time;
+  int drift = (int)lround(12e-6 * run->n * 16777216.0);
+  int box[4][2];
+  int inside = 1;
+  int point;
+  int field;
+  int i;
+  clock_t start;
+  double seconds;
+  char name[112];
+
+  base_time = dc_stream(run, &first_sample);
+  start = clock();
+  sfu_aoa_ref_frame(base_time, run->periods, drift, 12);
+  seconds = (double)(clock() - start) / CLOCKS_PER_SEC;
+  for (field = 0; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
+    bounds.low[field] = sfu_aoa_ref_field_min(field);
+    bounds.high[field] = sfu_aoa_ref_field_max(field);
+    bounds.center[field] = sfu_aoa_ref_field(field);
+    seen_lo[field] = seen_hi[field] = bounds.center[field];
+  }
+  bounds.mask = sfu_aoa_ref_status_mask();
+  for (i = 0; i < 4; i++) {
+    box[i][0] = sfu_aoa_ref_dc_box(i, 0);
+    box[i][1] = sfu_aoa_ref_dc_box(i, 1);
+  }
+  printf("info %s: %.2f s, box A %d..%d %d..%d, B %d..%d %d..%d, status %lld (mask 0x%x), "
+         "tap %lld\n",
+         run->name, seconds, box[0][0], box[0][1], box[1][0], box[1][1], box[2][0], box[2][1],
+         box[3][0], box[3][1], bounds.center[SFU_AOA_REF_F_STATUS], bounds.mask,
+         bounds.center[SFU_AOA_REF_F_TAP]);
+
+  /* corners first, then random points of the box */
+  lcg_state = 29;
+  for (point = 0; point < 16 + run->points; point++) {
+    int dc[4];
+    for (i = 0; i < 4; i++) {
+      int size = box[i][1] - box[i][0] + 1;
+      dc[i] = point < 16 ? box[i][point >> i & 1] : box[i][0] + (int)(lcg_next() % size);
+    }
+    sfu_aoa_ref_try_dc(dc[0], dc[1], dc[2], dc[3]);
+    for (field = 0; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
+      value[field] = sfu_aoa_ref_try_field(field);
+      if (field == SFU_AOA_REF_F_RAW_PHASE || field == SFU_AOA_REF_F_CAL_PHASE) {
+        long long step = (value[field] - bounds.center[field]) & 0xFFFF;
+        value[field] = bounds.center[field] + (step >= 0x8000 ? step - 0x10000 : step);
+      }
+      seen_lo[field] = value[field] < seen_lo[field] ? value[field] : seen_lo[field];
+      seen_hi[field] = value[field] > seen_hi[field] ? value[field] : seen_hi[field];
+    }
+    snprintf(name, sizeof(name), "DC (%d, %d, %d, %d)", dc[0], dc[1], dc[2], dc[3]);
+    inside &= dc_within(&bounds, value, name);
+  }
+  snprintf(name, sizeof(name), "%s: %d points of the box", run->name, 16 + run->points);
+  check(inside, name, inside, 1);
+  for (field = SFU_AOA_REF_F_COHERENCE; field <= SFU_AOA_REF_F_FLOOR; field++) {
+    printf("info   %-12s bounds %lld to %lld, points gave %lld to %lld\n",
+           field == SFU_AOA_REF_F_COHERENCE ? "coherence" : field == SFU_AOA_REF_F_RATIO ? "ratio"
+           : field == SFU_AOA_REF_F_ENERGY                  ? "energy"
+                                                            : "noise floor",
+           bounds.low[field], bounds.high[field], seen_lo[field], seen_hi[field]);
+  }
+  printf("info   raw phase    bounds %lld to %lld, points gave %lld to %lld\n",
+         bounds.low[SFU_AOA_REF_F_RAW_PHASE], bounds.high[SFU_AOA_REF_F_RAW_PHASE],
+         seen_lo[SFU_AOA_REF_F_RAW_PHASE], seen_hi[SFU_AOA_REF_F_RAW_PHASE]);
+
+  /* the whole stream again for each freeze point */
+  inside = 1;
+  for (point = 0; point <= run->freezes; point++) {
+    long long before = (2LL * run->n + 32) * point / run->freezes;
+    base_time = dc_replay(run, before);
+    sfu_aoa_ref_frame(base_time, run->periods, drift, 12);
+    for (field = 0; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
+      value[field] = sfu_aoa_ref_field(field);
+    }
+    snprintf(name, sizeof(name), "freeze at b_0 - %lld", before);
+    inside &= dc_within(&bounds, value, name);
+  }
+  snprintf(name, sizeof(name), "%s: %d freeze points", run->name, run->freezes + 1);
+  check(inside, name, inside, 1);
 }
 
 static void test_dc_bounds(void) {
-  long long low[SFU_AOA_REF_ENTRY_FIELDS];
-  long long high[SFU_AOA_REF_ENTRY_FIELDS];
-  long long center[SFU_AOA_REF_ENTRY_FIELDS];
-  static const int freezes[3] = {15, 2, 0};
-  long long first_sample;
-  long long base_time;
-  int drift = (int)lround(12e-6 * 1024 * 16777216.0);
-  clock_t start;
-  double seconds;
-  int field;
+  static const dc_case_t runs[] = {
+      {"N = 256, W = 32, k = 6, 20 dB", 256, 32, 6, 20.0, 40.0, 3.0, 50, 68, 200},
+      {"N = 256, W = 16, k = 6, 0 dB", 256, 16, 6, 0.0, 30.0, 3.0, 40, 68, 200},
+      {"N = 1,024, W = 32, k = 10, 10 dB", 1024, 32, 10, 10.0, 30.0, 2.5, 37, 65, 60},
+      {"N = 256, W = 16, k = 3, 10 dB, interval steps", 256, 16, 3, 10.0, 40.0, 3.0, 30, 68, 100},
+      {"N = 512, W = 64, k = 5, near full scale", 512, 64, 5, 20.0, 110.0, 6.0, 16, 8, 40},
+  };
   int i;
 
-  base_time = dc_stream(-1, &first_sample);
-  start = clock();
-  sfu_aoa_ref_frame(base_time, 37, drift, 12);
-  seconds = (double)(clock() - start) / CLOCKS_PER_SEC;
-  for (field = 0; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
-    low[field] = sfu_aoa_ref_field_min(field);
-    high[field] = sfu_aoa_ref_field_max(field);
-    center[field] = sfu_aoa_ref_field(field);
-  }
-  printf("info DC on, N = 1,024, 37 periods: %.2f s, status %lld (mask 0x%x), tap %lld, "
-         "raw phase %lld (%lld to %lld), E %lld to %lld\n",
-         seconds, center[SFU_AOA_REF_F_STATUS], sfu_aoa_ref_status_mask(), center[SFU_AOA_REF_F_TAP],
-         center[SFU_AOA_REF_F_RAW_PHASE], low[SFU_AOA_REF_F_RAW_PHASE],
-         high[SFU_AOA_REF_F_RAW_PHASE], low[SFU_AOA_REF_F_ENERGY], high[SFU_AOA_REF_F_ENERGY]);
-
-  for (i = 0; i < 3; i++) {
-    int inside = 1;
-    char name[96];
-    base_time = dc_stream(freezes[i], &first_sample);
-    sfu_aoa_ref_frame(base_time, 37, drift, 12);
-    for (field = 0; field < SFU_AOA_REF_ENTRY_FIELDS; field++) {
-      long long value = sfu_aoa_ref_field(field);
-      if (field == SFU_AOA_REF_F_RAW_PHASE || field == SFU_AOA_REF_F_CAL_PHASE) {
-        long long step = (value - center[field]) & 0xFFFF;
-        value = center[field] + (step >= 0x8000 ? step - 0x10000 : step);
-      }
-      if (value < low[field] || value > high[field]) {
-        printf("info field %d is %lld outside %lld to %lld\n", field, value, low[field],
-               high[field]);
-        inside = 0;
-      }
-    }
-    snprintf(name, sizeof(name), "freeze at b_0 - %d/8 N within the bounds", freezes[i]);
-    check(inside, name, inside, 1);
+  for (i = 0; i < (int)(sizeof(runs) / sizeof(runs[0])); i++) {
+    test_dc_case(&runs[i]);
   }
 }
 
