@@ -18,10 +18,12 @@ Checks
 The reference model recomputes a frame from the four fields that acquisition
 chooses: the base time, S, d and s_e. With DC removal bypassed every word of
 the entry must equal the model's, tag aside. With DC removal on, each field
-must lie within the model's bounds and the status within its status mask. The
-tag is counted by the testbench from the last ``TAG`` write, one per push,
-dropped pushes included. Entries of status 5 to 8 must carry nothing but their
-status and tag.
+must lie within the model's bounds and the status within its status mask.
+The bounds cover every DC estimate that a freeze from b_0 − 2N − 32 to b_0
+could leave, as ``doc/models.rst`` describes. The tag is counted by the
+testbench from the last ``TAG`` write, one per push, dropped pushes
+included. Entries of status 5 to 8 must carry nothing but their status and
+tag.
 
 The fields acquisition chooses, and the angle, are checked against the
 channel's truth for frames that the test marks:

@@ -327,30 +327,76 @@ runs the front end's estimate cycle by cycle (the pair of cycle c is
 corrected by the estimate after cycle c − 3) and must guess where the
 block froze it, because detection is not visible at the ports. Its
 nominal entry freezes at sample b_0 − N and resumes 300 cycles after the
-marker period, or at the push time the testbench gives. Around that, it
-recomputes the frame for every DC estimate that a freeze from
-b_0 − 2N − 32 to b_0 could have left, widened by one quarter step on
-each of the four components, and keeps the lowest and highest value of
-each field and the set of statuses. This range is the tolerance: a field
-of the block passes when it lies within ``sfu_aoa_ref_field_min`` and
+marker period, or at the push time the testbench gives.
+
+The tolerance is taken over a box of DC estimates. For each of the four
+components (A I, A Q, B I and B Q) the model finds the lowest and highest
+estimate that a freeze from b_0 − 2N − 32 to b_0 could leave and widens
+that range by one quarter step each way. The bounds then hold for every
+integer point of the box, so for any freeze in the window. A field of the
+block passes when it lies within ``sfu_aoa_ref_field_min`` and
 ``sfu_aoa_ref_field_max``, the two phases being compared on the circle
 around the nominal value, and its status is in
-``sfu_aoa_ref_status_mask``. Each component's range is taken at up to
-five values, ends included, in every combination, or at its ends alone
-when a corrected sample could saturate.
+``sfu_aoa_ref_status_mask``.
 
-The range holds when the model's estimate before the frame is the
+We never compute the whole frame at every point. An operand depends on
+one component only, so the model first computes the operands of every
+tap and period for each value of each component. While no corrected
+sample can saturate they follow from the raw taps and the code sums,
+otherwise they are taken sample by sample. E_A, E_B and the noise floor
+are sums of one-component terms, so their extremes over the box are the
+sums of each component's own extremes, with the clamp at 2^38 − 1 and the
+shift of the floor applied after. Re P is (B I, A I) + (B Q, A Q) and
+Im P is (B Q, A I) − (B I, A Q), where each pair stands for the sum over
+the periods of the two operands' product. The model computes each pair
+for every combination of its two components' values and keeps it.
+
+With these sums, a box of up to 2^20 points in which P cannot saturate is
+walked point by point through the threshold, the leading edge, the
+normalization, the CORDIC, the span, the table, C, R and the status. This
+costs a few additions per tap and point, about 40 ms for a box of 50,000
+points at N = 256, and the bounds are then exact for the box.
+
+A larger box, or one where P could saturate, falls back to interval
+steps, which are sound but looser. The threshold comes from the ranges of
+the floor and the peak, and a tap can lead when its highest E exceeds the
+lowest threshold and no earlier tap's lowest E exceeds the highest one.
+For each such tap the ranges of Re P and Im P form a rectangle. A small
+rectangle is run through the CORDIC at every normalized (x, y) it holds.
+A larger one takes the angles of its corners, widened by the CORDIC's
+worst error for inputs of that size and by the rounding of the
+normalization. The error table (``sfu_aoa_ref_cordic_margin``) comes
+from an exhaustive sweep of the CORDIC's inputs, and its worst case for
+normalized vectors is 4.93 LSB. C takes the squared magnitude of P from
+the rectangle and E_A·E_B from their ranges, and the angle is read from
+the table at the ends of every segment that the clamped phase crosses.
+
+The bounds hold when the model's estimate before the frame is the
 block's. That needs every frame of status 0 to 4 passed to the model in
 order, and at least 16·2^k cycles of valid pairs between one push and the
 next frame's b_0 − 2N, because the model does not see where a frame that
 ends with an error froze the estimate. A testbench that knows the
 detection cycle, for example from ``STATUS`` polled at every other cycle,
 can give it with ``sfu_aoa_ref_set_freeze_time`` and narrow the nominal
-guess, but the range is computed the same way.
+guess, but the box is found the same way.
 
-In practice the range is narrow. A 37-period frame at N = 1,024, 10 dB
-SNR and ADC offsets of a few steps gave the same raw phase over the whole
-range and E within 0.004 %. A single-chip code, whose taps are single
+How wide the bounds come out depends mostly on the DC shift. In the
+self-test's channel frames, with ADC offsets of a few LSB, we see the
+widths below, each taken over the field's lowest bound and in LSB for the
+phase.
+
+=========================  ==============  ============  ===========  ============
+Frame                      Box (A I, A Q,  Raw phase     E            Noise floor
+                           B I, B Q)
+=========================  ==============  ============  ===========  ============
+N = 1,024, k = 10, 10 dB   4, 4, 4, 3      0 LSB         0.003 %      0.06 %
+N = 256, k = 6, 20 dB      21, 9, 12, 8    4 LSB         0.03 %       47 %
+N = 256, k = 6, 0 dB       12, 22, 13, 14  118 LSB       0.9 %        7.5 %
+=========================  ==============  ============  ===========  ============
+
+The noise floor is the widest field, because the noise taps hold little
+signal and a step of the estimate times the code sum is a large part of
+each of their operands. A single-chip code, whose taps are single
 samples, is far more sensitive (±130 LSB of raw phase for a tap of 160).
 
 Calibration
@@ -412,6 +458,10 @@ Function                           Arguments and effect
                                    x, y, σ, P, E_A and E_B at the path and T.
 ``sfu_aoa_ref_field_min``, _max    The DC range of a field.
 ``sfu_aoa_ref_status_mask``        Statuses within the DC range, one bit each.
+``sfu_aoa_ref_dc_box``             ``component, end``. Lowest (0) or highest (1)
+                                   estimate of the last frame's box.
+``sfu_aoa_ref_try_dc``             Four estimates. The last frame again with them held,
+                                   read with ``sfu_aoa_ref_try_field``.
 ``sfu_aoa_ref_check_entry``        Ten words. 0, or 1 + the first field that differs.
 ``sfu_aoa_ref_tap``                ``antenna, period, lag, part``. A tap of the frame.
 ``sfu_aoa_ref_sum``                ``kind, k``. P, E_A, E_B of a window tap, N_A, N_B of
@@ -444,10 +494,18 @@ full-scale stream, saturation in the 66th period. Slip schedules for
 three drifts include e = 2^23 exactly. The DC estimate is checked after a
 settled offset and frozen in mid-step, the base time is found across a
 time wrap, after a load and after a late correction of the recorded
-times, a channel frame gives the tap and the phase of
-the truth, and early and late freezes fall within the DC range.
+times, and a channel frame gives the tap and the phase of the truth.
+
+With DC removal on, five channel frames check the bounds: N = 256 at
+k = 6 with 20 dB and with 0 dB, N = 1,024 at k = 10, a box too large to
+walk at k = 3, and a stream near full scale whose corrected samples
+saturate. Each frame is computed again sample by sample at every corner
+and at random points of its box, and from the same codes with the freeze
+placed every 8 samples across the window (every 32 at N = 1,024). Every
+result must lie within the bounds. All CORDIC inputs up to 1,023 and
+400,000 random larger ones must stay within the error table.
 
 The specified CORDIC misses the atan2 of normalized vectors by up to
-4.5 LSB, and by more than 2 LSB for about 9 % of them, because of the
+4.93 LSB, and by more than 2 LSB for about 9 % of them, because of the
 rounded α values and the truncating shifts. The self-test checks 2 LSB
 and reports this as its one failure.
