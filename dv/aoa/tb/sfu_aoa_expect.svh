@@ -22,8 +22,13 @@ class sfu_aoa_expect;
   real raw_phase_rad;
   real signal_power;
 
-  // symbols a back-to-back frame may lose while the previous result is computed
+  // symbols a back-to-back frame may lose while the previous result is computed, or to a
+  // false start just ahead of it
   int lost_symbols;
+  bit false_start;
+
+  // the entry of a false start, which no step of a test waits for
+  bit stray;
 
   // phys time at which the remote clock read the first chip's launch
   real start_phys;
@@ -53,6 +58,8 @@ class sfu_aoa_expect;
     check_placement = 0;
     single_path = 1;
     lost_symbols = 0;
+    false_start = 0;
+    stray = 0;
     push_cycle = -1;
     push_time = -1;
     dropped = 0;

@@ -39,7 +39,8 @@ class sfu_aoa_reader;
     while (scoreboard.irq_pending) @(vclk.cb);
   endtask
 
-  // pop and check until count entries arrived or the cycle limit passes
+  // pop and check until count entries arrived or the cycle limit passes; the entry of a false
+  // start is checked but not counted
   task collect(int count, longint max_cycles, output sfu_aoa_entry entries[$]);
     sfu_aoa_entry entry;
     bit got;
@@ -51,7 +52,7 @@ class sfu_aoa_reader;
       if (got) begin
         $display("[%0t] popped %s", $time, entry.sprint());
         scoreboard.check(entry);
-        entries.push_back(entry);
+        if (!scoreboard.last_stray) entries.push_back(entry);
       end else begin
         if (vclk.cycle - start > max_cycles) begin
           scoreboard.error($sformatf("only %0d of %0d entries within %0d cycles", entries.size(),

@@ -8,6 +8,10 @@ class sfu_aoa_scoreboard;
   int errors;
   int matched;
   int truth_checked;
+  int false_starts;
+
+  // the last checked entry came from a false start
+  bit last_stray;
 
   // settings mirrored into the model
   int dc_shift;
@@ -45,6 +49,7 @@ class sfu_aoa_scoreboard;
     errors = 0;
     matched = 0;
     truth_checked = 0;
+    false_starts = 0;
     max_latency = -1;
     max_angle_error = 0.0;
     reset();
@@ -111,11 +116,44 @@ class sfu_aoa_scoreboard;
     awaiting_pop.delete();
   endfunction
 
+  // Detection can fire on noise, or on a sidelobe of a preamble's first partial symbol, at a
+  // chip phase away from the path. Lock is then lost within two symbols and the search starts
+  // again on the frame. So a frame that must end without an error may be preceded by one
+  // LOST_LOCK, pushed within M + 4 symbols of the frame's start, and it then sums fewer
+  // symbols. A loss of lock later in the preamble is still an error.
+  function bit false_start_ahead(sfu_aoa_expect frame, longint irq_cycle);
+    int errors_mask;
+    real push_phys;
+    errors_mask = (1 << AOA_LOST_LOCK) | (1 << AOA_MARKER_TIMEOUT) | (1 << AOA_SHORT_PREAMBLE) |
+        (1 << AOA_ABORTED);
+    if (frame.false_start || frame.marker_end_phys <= 0.0) return 0;
+    if ((frame.status_mask & errors_mask) != 0) return 0;
+    push_phys = real'(irq_cycle) * 128.0;
+    return push_phys < frame.marker_end_phys &&
+        push_phys < frame.start_phys + real'((frame.det_symbols + 4) * fft_n) * 64.0;
+  endfunction
+
+  function sfu_aoa_expect false_start_item(sfu_aoa_expect frame, longint irq_cycle);
+    sfu_aoa_expect item;
+    int lost;
+    item = new({"false start ahead of ", frame.what}, 1 << AOA_LOST_LOCK);
+    item.offset = frame.offset;
+    item.stray = 1;
+    lost = int'($ceil((real'(irq_cycle) * 128.0 - frame.start_phys) / (real'(fft_n) * 64.0)));
+    if (lost < 0) lost = 0;
+    frame.lost_symbols += lost + 1;
+    frame.false_start = 1;
+    false_starts++;
+    return item;
+  endfunction
+
   // a push seen at the irq port, kept or dropped
   function void pushed(longint irq_cycle, bit dropped, longint push_time);
     sfu_aoa_expect item;
     int end_cycle;
     if (awaiting_push.size() == 0 && loose_mask != 0) awaiting_push.push_back(loose_item());
+    if (awaiting_push.size() > 0 && false_start_ahead(awaiting_push[0], irq_cycle))
+      awaiting_push.push_front(false_start_item(awaiting_push[0], irq_cycle));
     if (awaiting_push.size() == 0) begin
       error($sformatf("a result was %s in cycle %0d with no frame on air",
                       dropped ? "dropped" : "pushed", irq_cycle));
@@ -156,12 +194,14 @@ class sfu_aoa_scoreboard;
     int errors_before;
     errors_before = errors;
     coverage.sample_entry(entry, span_lo, span_hi);
+    last_stray = 0;
     item = next_popped();
     if (item == null) begin
       error($sformatf("unexpected entry %s", entry.sprint()));
       return;
     end
     item.entry = entry;
+    last_stray = item.stray;
     done.push_back(item);
     if (entry.tag() != item.tag)
       error($sformatf("%s: tag %0d, expected %0d", item.what, entry.tag(), item.tag));

@@ -21,6 +21,8 @@ class sfu_aoa_test_base;
     errors = env.scoreboard.errors;
     $display("%0d entries matched, %0d checked against the channel", env.scoreboard.matched,
              env.scoreboard.truth_checked);
+    if (env.scoreboard.false_starts > 0)
+      $display("%0d false starts ahead of frames", env.scoreboard.false_starts);
     if (env.scoreboard.truth_checked > 0)
       $display("angle: worst error %0.3f degrees against the channel",
                env.scoreboard.max_angle_error * 180.0 / 32768.0);
