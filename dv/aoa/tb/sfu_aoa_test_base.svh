@@ -46,6 +46,15 @@ class sfu_aoa_test_base;
     env.scoreboard.error(message);
   endfunction
 
+  // A failed draw leaves the item with its old values, so the test stops here rather than
+  // checking frames that were never the ones intended.
+  function void expect_randomized(bit ok, string what);
+    if (ok) return;
+    error($sformatf("%s failed to randomize", what));
+    $display("TEST %s FAIL (%0d errors)", name, env.scoreboard.errors);
+    $fatal(1, "%s failed to randomize", what);
+  endfunction
+
   task check_reg(bit [11:0] addr, bit [31:0] expected, bit [31:0] mask, string what);
     bit [31:0] data;
     bit err;
@@ -63,7 +72,7 @@ class sfu_aoa_test_base;
     if (min_preamble == 0) min_preamble = (env.fft_n == 256) ? 40 : 24;
     if (max_preamble == 0) max_preamble = (env.fft_n == 1024) ? 48 : 64;
     frame = new(env.fft_n, env.window, min_preamble, max_preamble);
-    if (!frame.randomize()) error("frame failed to randomize");
+    expect_randomized(frame.randomize(), "frame");
     frame.fault = AOA_FRAME_CLEAN;
     return frame;
   endfunction

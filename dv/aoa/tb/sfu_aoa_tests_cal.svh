@@ -28,7 +28,7 @@ class sfu_aoa_test_calibration extends sfu_aoa_test_base;
     sfu_aoa_expect item;
     int chain_phase;
     chain_phase = frame.chain_phase_deg;
-    void'(frame.randomize());
+    expect_randomized(frame.randomize(), "calibration frame");
     frame.profile = AOA_PATH_LOS;
     frame.snr_db = 20;
     frame.chain_phase_deg = chain_phase;

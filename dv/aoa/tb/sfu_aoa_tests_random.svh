@@ -59,14 +59,14 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     sfu_aoa_slot slot;
     if (!$value$plusargs("ITEMS=%d", items)) items = 30;
     settings = new(env.fft_n);
-    if (!settings.randomize()) error("settings failed to randomize");
+    expect_randomized(settings.randomize(), "settings");
     settings.dc_removal = $test$plusargs("DC_REMOVAL");
     dc_offset = settings.dc_removal ? $urandom_range(0, 6) - 3 : 0;
     $display("%s", settings.sprint());
     setup();
     slot = new();
     for (int i = 0; i < items; i++) begin
-      if (!slot.randomize()) error("slot failed to randomize");
+      expect_randomized(slot.randomize(), "slot");
       $display("[%0t] item %0d: %s", $time, i, slot.kind.name());
       case (slot.kind)
         AOA_SLOT_FRAME: one_frame(i);
@@ -104,7 +104,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     string what;
     frame = new(env.fft_n, env.window, env.det_symbols + env.estimate_symbols + 8,
                 (env.fft_n == 1024) ? 48 : 64);
-    if (!frame.randomize()) error("frame failed to randomize");
+    expect_randomized(frame.randomize(), "frame");
     what = $sformatf("random frame %0d: %s", index, frame.sprint());
     env.setup_channel(frame);
     env.set_offset(chain_offset(frame));
@@ -165,7 +165,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     sfu_aoa_entry entries[$];
     frame = new(env.fft_n, env.window, env.det_symbols + env.estimate_symbols + 8,
                 (env.fft_n == 1024) ? 48 : 64);
-    if (!frame.randomize()) error("frame failed to randomize");
+    expect_randomized(frame.randomize(), "frame");
     frame.profile = AOA_PATH_LOS;
     env.setup_channel(frame);
     env.set_offset(chain_offset(frame));
@@ -241,7 +241,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     abort = ($urandom_range(0, 2) == 0);
     frame = new(env.fft_n, env.window, env.det_symbols + env.estimate_symbols + 8,
                 (env.fft_n == 1024) ? 48 : 64);
-    if (!frame.randomize()) error("frame failed to randomize");
+    expect_randomized(frame.randomize(), "frame");
     frame.profile = AOA_PATH_LOS;
     frame.snr_db = 25;
     expected = sfu_aoa_ref_phase_units(3.14159265358979 * $sin(frame.angle_rad));
@@ -250,7 +250,11 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     angle = frame.angle_tenths;
     chain = frame.chain_phase_deg;
     for (int i = 0; i < (abort ? 1 : frames); i++) begin
-      void'(frame.randomize() with {profile == AOA_PATH_LOS; fault == AOA_FRAME_CLEAN;});
+      // Inline constraints on the weighted fields fail in the coverage simulator, so the
+      // path and the fault are set after the draw.
+      expect_randomized(frame.randomize(), "calibration frame");
+      frame.profile = AOA_PATH_LOS;
+      frame.fault = AOA_FRAME_CLEAN;
       frame.angle_tenths = angle;
       frame.chain_phase_deg = chain;
       frame.derive();
@@ -284,7 +288,7 @@ class sfu_aoa_test_random extends sfu_aoa_test_base;
     sfu_aoa_frame_item frame;
     sfu_aoa_expect item;
     frame = new(env.fft_n, env.window, env.det_symbols + env.estimate_symbols + 8, 40);
-    if (!frame.randomize()) error("frame failed to randomize");
+    expect_randomized(frame.randomize(), "frame");
     env.setup_channel(frame);
     item = env.schedule(frame, "frame cut by rst_n", 0);
     env.scoreboard.forget(item);
