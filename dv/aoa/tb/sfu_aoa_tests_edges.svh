@@ -54,8 +54,8 @@ class sfu_aoa_test_edges extends sfu_aoa_test_base;
   endtask
 
   // With both antennas fed the same samples, P is real and positive, so the CORDIC ends
-  // next to zero and the raw phase is 1 or -1 unit. An OFFSET of 1 - edge then puts ψ on
-  // the edge, or two units below it.
+  // next to zero and the raw phase is 1 or -1 unit. An OFFSET of raw - edge puts ψ on the
+  // edge. The first try guesses a raw phase of 1, and a miss takes the raw phase it saw.
   task span_edge(bit high);
     sfu_aoa_frame_item frame;
     sfu_aoa_expect item;
@@ -76,17 +76,19 @@ class sfu_aoa_test_edges extends sfu_aoa_test_base;
       psi = item.entry.cal_phase();
       if (raw != 1 && raw != 65535)
         error($sformatf("identical antennas: raw phase %0d, not 1 or 65535", raw));
-      if (psi == limit) begin
-        hit = 1;
-        if (item.entry.status() != AOA_OK)
-          error($sformatf("psi %0d on the span's edge gave %s", psi,
-                          aoa_status_name(item.entry.status())));
-        if (item.entry.angle() != table_at(limit))
-          error($sformatf("psi %0d on the span's edge: angle %0d, the table gives %0d", psi,
-                          item.entry.angle(), table_at(limit)));
+      if (psi != limit) begin
+        env.set_offset((raw - limit) & 16'hFFFF);
+        continue;
       end
+      hit = 1;
+      if (item.entry.status() != AOA_OK)
+        error($sformatf("psi %0d on the span's edge gave %s", psi,
+                        aoa_status_name(item.entry.status())));
+      if (item.entry.angle() != table_at(limit))
+        error($sformatf("psi %0d on the span's edge: angle %0d, the table gives %0d", psi,
+                        item.entry.angle(), table_at(limit)));
     end
-    if (!hit) $display("no psi on the %s edge in eight frames", high ? "high" : "low");
+    if (!hit) error($sformatf("no psi on the %s edge in eight frames", high ? "high" : "low"));
   endtask
 
   // noise-free, at boresight, with no chain phase, gain or clock offset
