@@ -123,12 +123,56 @@ class sfu_aoa_coverage;
     x_kind_state: cross cp_kind, cp_state;
   endgroup
 
-  // Bins hit, by name, so that the runs of a regression can be pooled from their logs.
+  // Every bin by covergroup, point and bin, named as in the coverage simulator's data, and
+  // whether this run hit it, so that the runs of a regression can be pooled from their logs
   bit hit[string];
 
-  function void note(string group, string name);
-    hit[{group, ".", name}] = 1;
+  function void declare(string point, string names);
+    int start;
+    string key;
+    start = 0;
+    for (int i = 0; i <= names.len(); i++) begin
+      if (i < names.len() && names[i] != " ") continue;
+      key = {"aoa.", point, ".", names.substr(start, i - 1)};
+      if (i > start && !hit.exists(key)) hit[key] = 0;
+      start = i + 1;
+    end
   endfunction
+
+  function void declare_cross(string point, string first, string second);
+    string left[$];
+    string right[$];
+    split(first, left);
+    split(second, right);
+    foreach (left[i])
+      foreach (right[j]) declare(point, {left[i], "_x_", right[j]});
+  endfunction
+
+  static function void split(string names, ref string words[$]);
+    int start;
+    start = 0;
+    for (int i = 0; i <= names.len(); i++) begin
+      if (i < names.len() && names[i] != " ") continue;
+      if (i > start) words.push_back(names.substr(start, i - 1));
+      start = i + 1;
+    end
+  endfunction
+
+  function void note(string point, string name);
+    string key;
+    key = {"aoa.", point, ".", name};
+    if (!hit.exists(key)) $fatal(1, "coverage: %s is no declared bin", key);
+    hit[key] = 1;
+  endfunction
+
+  localparam string NS = "n256 n512 n1024";
+  localparam string WS = "w16 w32 w64";
+  localparam string SIGNS = "negative zero positive";
+  localparam string SLIPS = "none one several";
+  localparam string LEVELS = "empty partial one_free full";
+  localparam string DROPS = "none dropped";
+  localparam string KINDS = "pin rx_path fifo_flush suspend";
+  localparam string STATES = "idle search estimate summing result";
 
   function new(int fft_n, int window, int fifo_depth);
     this.fft_n = fft_n;
@@ -143,9 +187,39 @@ class sfu_aoa_coverage;
     cg_push = new();
     cg_code_guard = new();
     cg_reset = new();
+
+    declare("cg_build.cp_n", NS);
+    declare("cg_build.cp_w", WS);
+    declare_cross("cg_build.x_n_w", NS, WS);
+    declare("cg_entry.cp_status", {"ok no_path first_tap outside_span saturated lost_lock ",
+                                   "marker_timeout short_preamble aborted"});
+    declare("cg_drift.cp_sign", SIGNS);
+    declare("cg_drift.cp_slips", SLIPS);
+    declare_cross("cg_drift.x_sign_slips", SIGNS, SLIPS);
+    declare("cg_table.cp_segment", "first low mid_low mid_high high last");
+    declare("cg_table.cp_span", "in_span at_lo at_hi below_lo above_hi");
+    declare("cg_calibration.cp_state", "idle running done aborted");
+    declare("cg_calibration.cp_event", "start restart abort start_and_abort done");
+    declare("cg_fifo.cp_level", LEVELS);
+    declare("cg_fifo.cp_drops", DROPS);
+    declare_cross("cg_fifo.x_level_drops", LEVELS, DROPS);
+    declare("cg_push.cp_event", "push_full_dropped push_full_with_pop push_at_flush");
+    declare("cg_code_guard.cp_source", "rx_enable frame_in_flight");
+    declare("cg_reset.cp_kind", KINDS);
+    declare("cg_reset.cp_state", STATES);
+    declare_cross("cg_reset.x_kind_state", KINDS, STATES);
+
     cg_build.sample();
-    note("build", $sformatf("n%0d", fft_n));
-    note("build", $sformatf("w%0d", window));
+    note("cg_build.cp_n", $sformatf("n%0d", fft_n));
+    note("cg_build.cp_w", $sformatf("w%0d", window));
+    note("cg_build.x_n_w", $sformatf("n%0d_x_w%0d", fft_n, window));
+  endfunction
+
+  // bin name of a value, from a list in bin order
+  static function string pick(string names, int index);
+    string words[$];
+    split(names, words);
+    return words[index];
   endfunction
 
   // popped entries, with the span in force
@@ -154,16 +228,16 @@ class sfu_aoa_coverage;
     int clamped;
     status = entry.status();
     cg_entry.sample();
-    note("status", aoa_status_name(status));
+    note("cg_entry.cp_status", aoa_status_name(status).tolower());
     if (entry.is_error()) return;
 
     drift_sign = (entry.drift() > 0) ? 1 : (entry.drift() < 0) ? -1 : 0;
     slips = slip_count(entry.drift(), entry.periods() - entry.slip_start());
     cg_drift.sample();
-    note("drift", (drift_sign < 0) ? "negative" : (drift_sign > 0) ? "positive" : "zero");
-    note("slips", (slips == 0) ? "none" : (slips == 1) ? "one" : "several");
-    note("drift_slips", $sformatf("%0d_%0d", drift_sign, (slips > 2) ? 2 : slips));
-    note("build", $sformatf("n%0d_w%0d", fft_n, window));
+    note("cg_drift.cp_sign", pick(SIGNS, drift_sign + 1));
+    note("cg_drift.cp_slips", pick(SLIPS, (slips > 2) ? 2 : slips));
+    note("cg_drift.x_sign_slips", {pick(SIGNS, drift_sign + 1), "_x_",
+                                   pick(SLIPS, (slips > 2) ? 2 : slips)});
 
     if (!entry.has_angle()) return;
     psi = entry.cal_phase();
@@ -175,10 +249,9 @@ class sfu_aoa_coverage;
     else if (psi == span_hi) span_edge = 2;
     else span_edge = 0;
     cg_table.sample();
-    note("segment", (segment == 0) ? "first" : (segment < 16) ? "low" : (segment < 32) ? "mid_low" :
-         (segment < 48) ? "mid_high" : (segment < 63) ? "high" : "last");
-    note("span", (span_edge == 0) ? "in_span" : (span_edge == 1) ? "at_lo" : (span_edge == 2) ? "at_hi" :
-         (span_edge == 3) ? "below_lo" : "above_hi");
+    note("cg_table.cp_segment", (segment == 0) ? "first" : (segment < 16) ? "low" :
+         (segment < 32) ? "mid_low" : (segment < 48) ? "mid_high" : (segment < 63) ? "high" : "last");
+    note("cg_table.cp_span", pick("in_span at_lo at_hi below_lo above_hi", span_edge));
   endfunction
 
   // slips over the periods after s_e, by the residual rule
@@ -204,8 +277,9 @@ class sfu_aoa_coverage;
     cal_state = state;
     cal_event = event_kind;
     cg_calibration.sample();
-    note("cal_state", $sformatf("%0d", state));
-    if (event_kind >= 0) note("cal_event", $sformatf("%0d", event_kind));
+    note("cg_calibration.cp_state", pick("idle running done aborted", state));
+    if (event_kind >= 0)
+      note("cg_calibration.cp_event", pick("start restart abort start_and_abort done", event_kind));
   endfunction
 
   function void sample_fifo_status(bit [31:0] data);
@@ -217,35 +291,45 @@ class sfu_aoa_coverage;
     else fifo_level_kind = 1;
     fifo_drops = (data[31:16] != 0);
     cg_fifo.sample();
-    note("fifo", $sformatf("level%0d_drops%0d", fifo_level_kind, fifo_drops));
+    note("cg_fifo.cp_level", pick(LEVELS, fifo_level_kind));
+    note("cg_fifo.cp_drops", pick(DROPS, fifo_drops));
+    note("cg_fifo.x_level_drops", {pick(LEVELS, fifo_level_kind), "_x_", pick(DROPS, fifo_drops)});
   endfunction
 
   function void sample_push(int kind);
     push_event = kind;
     cg_push.sample();
-    note("push", $sformatf("%0d", kind));
+    note("cg_push.cp_event", pick("push_full_dropped push_full_with_pop push_at_flush", kind - 1));
   endfunction
 
   function void sample_guard(int source);
     guard_source = source;
     cg_code_guard.sample();
-    note("guard", $sformatf("%0d", source));
+    note("cg_code_guard.cp_source", pick("rx_enable frame_in_flight", source - 1));
   endfunction
 
   function void sample_reset(int kind, int state);
     reset_kind = kind;
     reset_state = state;
     cg_reset.sample();
-    note("reset", $sformatf("kind%0d_state%0d", kind, state));
+    note("cg_reset.cp_kind", pick(KINDS, kind));
+    note("cg_reset.cp_state", pick(STATES, state));
+    note("cg_reset.x_kind_state", {pick(KINDS, kind), "_x_", pick(STATES, state)});
   endfunction
 
   function void report();
+    int count;
     $display("coverage: build %0.1f %%, status %0.1f %%, drift %0.1f %%, table %0.1f %%",
              cg_build.get_coverage(), cg_entry.get_coverage(), cg_drift.get_coverage(),
              cg_table.get_coverage());
     $display("coverage: calibration %0.1f %%, FIFO %0.1f %%, pushes %0.1f %%, guard %0.1f %%, resets %0.1f %%",
              cg_calibration.get_coverage(), cg_fifo.get_coverage(), cg_push.get_coverage(),
              cg_code_guard.get_coverage(), cg_reset.get_coverage());
-    foreach (hit[name]) $display("coverage hit: %s", name);
+    count = 0;
+    foreach (hit[name]) count += hit[name];
+    $display("coverage: %0d of %0d bins hit", count, hit.num());
+    foreach (hit[name])
+      if (hit[name]) $display("coverage hit: %s", name);
+      else $display("coverage miss: %s", name);
   endfunction
 endclass
