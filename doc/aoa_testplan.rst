@@ -158,7 +158,23 @@ Tests
    * - ``aoa_random``
      - Constrained-random frames, bursts, register accesses, soft resets,
        calibrations and ``rst_n`` on fixed seeds, with DC removal on in one
-       run.
+       run. A draw that fails stops the test with an error. No draw has an
+       inline constraint, because the coverage simulator cannot meet one on
+       a weighted field, so a calibration frame is set to a single path
+       without a fault after its draw.
+   * - ``aoa_edges``
+     - ``rst_n`` with the receiver off and while it searches, each followed
+       by the reset values and a frame. Then noise-free frames at boresight
+       with both antennas fed the same samples, so that P is real and the
+       raw phase is 1 or −1. ``OFFSET`` is set to the raw phase less the
+       edge, taken from the frame before, until ψ lies exactly on each edge
+       of a span of ±11,111. The status there must be ``OK`` and the angle
+       the table's value, and eight frames without a hit are an error.
+   * - ``aoa_carrier``
+     - Noise-free frames at 0 ppm until one gives d = 0 (at N = 1,024 about
+       one frame in ten), then frames at ±40 ppm, whose carrier turns by
+       about 96 degrees per symbol, so that the marker test rotates back from
+       the second and third quadrants.
    * - ``aoa_system``
      - ``sfu_top`` and ``sfu_aoa`` on antenna A's samples, one time loaded
        into both, both tags loaded alike: every angle paired with the RX
@@ -184,7 +200,42 @@ status, the drift's sign against its slips, the table segment of the clamped
 ψ and where ψ lies against the span, the calibration states and commands, the
 FIFO level against drops, pushes into a full FIFO with and without a pop and
 at a flush, the source of a refused code write, and each reset against the
-receive state read just before it. Every run prints the bins it hit, so a
-regression can be pooled from its logs. A ψ exactly at the span's low edge is
-left to chance, because ψ moves by a unit or two from frame to frame even
-without noise.
+receive state read just before it. That makes 107 bins.
+
+Every run ends by listing each bin as hit or missed, under the name that
+the coverage simulator gives it, for example::
+
+   coverage: 25 of 107 bins hit
+   coverage hit: aoa.cg_table.cp_span.at_lo
+   coverage miss: aoa.cg_table.cp_segment.last
+
+The testbench keeps this list itself, and it matches the covergroups' own
+data in the coverage simulator bin for bin. The percentages above it come
+from ``get_coverage()`` and read 0 there. A regression is pooled from its
+logs with::
+
+   awk '/^coverage (hit|miss):/ {seen[$3]; if ($2 == "hit:") hit[$3]}
+        END {for (b in seen) print ((b in hit) ? "hit " : "MISS"), b}' \
+       build/regress/aoa_*/sim.log | sort -k2
+
+Over the group ``aoa`` every bin is hit except the three below, which no
+run can hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Bin
+     - Reason
+   * - ``aoa.cg_build.x_n_w.n256_x_w64``
+     - Elaboration refuses this build, which would need eight multipliers.
+   * - ``aoa.cg_drift.x_sign_slips.zero_x_one`` and ``zero_x_several``
+     - With d = 0 the residual stays at 0, so the window never slips.
+
+The cover property ``c_cal_waits`` of the angle unit's checker, where the
+calibration waits for the CORDIC because a frame's angle has it, cannot be
+reached from the ports either. The calibration asks for the CORDIC four
+cycles after the push of its last frame. The next search starts only in
+the cycle after that push, and the next frame reaches its angle after at
+least M detection symbols, K estimate symbols and its marker symbol, which
+is 3N/2 cycles or more (384 at N = 256).
