@@ -81,7 +81,7 @@ class sfu_aoa_coverage;
       bins aborted = {AOA_CAL_ABORTED};
     }
     cp_event: coverpoint cal_event {
-      bins start = {0};
+      bins started = {0};
       bins restart = {1};
       bins abort = {2};
       bins start_and_abort = {3};
@@ -199,7 +199,7 @@ class sfu_aoa_coverage;
     declare("cg_table.cp_segment", "first low mid_low mid_high high last");
     declare("cg_table.cp_span", "in_span at_lo at_hi below_lo above_hi");
     declare("cg_calibration.cp_state", "idle running done aborted");
-    declare("cg_calibration.cp_event", "start restart abort start_and_abort done");
+    declare("cg_calibration.cp_event", "started restart abort start_and_abort done");
     declare("cg_fifo.cp_level", LEVELS);
     declare("cg_fifo.cp_drops", DROPS);
     declare_cross("cg_fifo.x_level_drops", LEVELS, DROPS);
@@ -279,7 +279,7 @@ class sfu_aoa_coverage;
     cg_calibration.sample();
     note("cg_calibration.cp_state", pick("idle running done aborted", state));
     if (event_kind >= 0)
-      note("cg_calibration.cp_event", pick("start restart abort start_and_abort done", event_kind));
+      note("cg_calibration.cp_event", pick("started restart abort start_and_abort done", event_kind));
   endfunction
 
   function void sample_fifo_status(bit [31:0] data);
