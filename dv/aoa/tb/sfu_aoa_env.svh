@@ -274,6 +274,7 @@ class sfu_aoa_env;
       sfu_model_set_chip(k, code_chips[k]);
       sfu_aoa_ref_set_chip(k, code_chips[k]);
     end
+    scoreboard.code_chips = code_chips;
     for (int w = 0; w < fft_n / 64; w++) begin
       write_reg(AOA_CODE_BASE + 12'(4 * w), code_word(w));
     end

@@ -34,6 +34,13 @@ class sfu_aoa_scoreboard;
   bit cal_running;
   int cal_slack;
 
+  // The code as loaded and antenna A's noiseless samples of frames on air, by phys time
+  // over 64, for the expected drift.
+  int code_chips[];
+  real clean_re[longint];
+  real clean_im[longint];
+  localparam real DRIFT_SIGMAS = 6.0;
+
   // worst figures of the run
   int max_latency;
   real max_angle_error;
@@ -47,6 +54,7 @@ class sfu_aoa_scoreboard;
     truth_checked = 0;
     max_latency = -1;
     max_angle_error = 0.0;
+    code_chips = new[fft_n / 4];
     reset();
   endfunction
 
@@ -85,6 +93,30 @@ class sfu_aoa_scoreboard;
 
   function void add(sfu_aoa_expect item);
     awaiting_push.push_back(item);
+    if (item.truth) keep_clean_samples(item);
+  endfunction
+
+  // The channel model drops a frame once it has ended, so we take its samples while it is
+  // scheduled, over the first symbols of the preamble, which hold detection and the
+  // estimate.
+  function void keep_clean_samples(sfu_aoa_expect item);
+    real symbol_phys;
+    longint first;
+    longint count;
+    int symbols;
+    symbol_phys = real'(fft_n) * 64.0 / (1.0 + item.ppm * 1.0e-6);
+    symbols = item.det_symbols + item.estimate_symbols + 24;
+    if (symbols > item.preamble + 1) symbols = item.preamble + 1;
+    first = longint'($floor((item.marker_end_phys - (item.preamble + 1) * symbol_phys) / 64.0)) - 8;
+    count = longint'(symbols) * fft_n + 16;
+    for (longint n = first; n < first + count; n++) begin
+      real re;
+      real im;
+      if (clean_re.exists(n)) continue;
+      sfu_model_signal(64.0 * real'(n), re, im);
+      clean_re[n] = 4.0 * re;
+      clean_im[n] = 4.0 * im;
+    end
   endfunction
 
   // entries removed by a FIFO flush
@@ -327,8 +359,6 @@ class sfu_aoa_scoreboard;
     real placement;
     real placement_bound;
     real expected_tap;
-    real ideal_drift;
-    real drift_bound;
     truth_checked++;
 
     // periods summed
@@ -387,12 +417,7 @@ class sfu_aoa_scoreboard;
                         entry.tap()));
     end
 
-    // drift against the clock offset
-    ideal_drift = sfu_aoa_ref_ideal_drift(item.ppm);
-    drift_bound = drift_tolerance(item);
-    if (abs_real(real'(entry.drift()) - ideal_drift) > drift_bound)
-      error($sformatf("%s: drift %0d, ideal %0.0f, bound %0.0f", item.what, entry.drift(),
-                      ideal_drift, drift_bound));
+    check_drift(item, entry);
 
     // saturated sums bend the phase, which the model checks exactly
     if (!item.check_angle || entry.status() == AOA_SATURATED) return;
@@ -457,16 +482,57 @@ class sfu_aoa_scoreboard;
     return $sqrt((1.0 / (periods * gamma)) * (1.0 + 1.0 / (2.0 * gamma)));
   endfunction
 
-  // The carrier estimate works on the strongest chip phase, which keeps 42 % of the pulse's
-  // peak energy, over K symbol pairs; adjacent pairs share noise, hence the factor 2.
-  function real drift_tolerance(sfu_aoa_expect item);
-    real noise;
-    real gamma;
-    real sigma_rad;
-    noise = channel_noise(item) + 1.0 / 6.0;
-    gamma = fft_n * (item.signal_power / noise) * 0.42 / 0.951;
-    sigma_rad = $sqrt(2.0 / (item.estimate_symbols * gamma));
-    return 6.0 * sigma_rad / (2.0 * 3.14159265358979) / 6.5 * 16777216.0 + 64.0;
+  // d against the estimate that the frame's noiseless samples give, which holds the
+  // multipath term, within 6 sigma of the noise
+  function void check_drift(sfu_aoa_expect item, sfu_aoa_entry entry);
+    sfu_aoa_drift_t expected;
+    real arrival_phys;
+    real origin;
+    real noise_var;
+    real window_re[];
+    real window_im[];
+    longint arrival_whole;
+    longint first;
+    bit missing;
+
+    // the base time on the model's clock, in samples
+    arrival_phys = item.marker_end_phys - real'(fft_n) * 64.0 / (1.0 + item.ppm * 1.0e-6);
+    arrival_whole = longint'(item.arrival_sys);
+    origin = arrival_phys + real'(sdiff40(entry.base_time(), arrival_whole)) -
+        (item.arrival_sys - real'(arrival_whole));
+    first = longint'(origin / 64.0) + 3 * window / 4 +
+        sfu_aoa_drift::window_start(fft_n, entry.slip_start(), item.estimate_symbols);
+
+    window_re = new[sfu_aoa_drift::window_length(fft_n, item.estimate_symbols)];
+    window_im = new[window_re.size()];
+    missing = 0;
+    foreach (window_re[n]) begin
+      if (!clean_re.exists(first + n)) begin
+        missing = 1;
+        break;
+      end
+      window_re[n] = clean_re[first + n];
+      window_im[n] = clean_im[first + n];
+    end
+    if (missing) begin
+      error($sformatf("%s: the drift estimate's symbols lie outside the kept samples",
+                      item.what));
+      return;
+    end
+
+    // samples of earlier frames are no longer needed
+    while (clean_re.first(arrival_whole) && arrival_whole < first) begin
+      clean_re.delete(arrival_whole);
+      clean_im.delete(arrival_whole);
+    end
+
+    noise_var = 16.0 * (channel_noise(item) / 2.0 + 1.0 / 12.0);
+    expected = sfu_aoa_drift::estimate(window_re, window_im, fft_n, code_chips,
+                                       item.estimate_symbols, noise_var, DRIFT_SIGMAS);
+    $display("%s: %s, ideal %0.0f", item.what, sfu_aoa_drift::describe(expected, entry.drift()),
+             sfu_aoa_ref_ideal_drift(item.ppm));
+    if (!sfu_aoa_drift::passes(expected, entry.drift()))
+      error($sformatf("%s: %s", item.what, sfu_aoa_drift::describe(expected, entry.drift())));
   endfunction
 
   // ψ against the chain-corrected truth, then the angle against the table between the

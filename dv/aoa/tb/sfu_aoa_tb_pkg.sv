@@ -32,6 +32,7 @@ package sfu_aoa_tb_pkg;
   `include "sfu_aoa_expect.svh"
   `include "sfu_aoa_transactions.svh"
   `include "sfu_aoa_coverage.svh"
+  `include "sfu_aoa_drift.svh"
   `include "sfu_aoa_scoreboard.svh"
   `include "sfu_aoa_reader.svh"
   `include "sfu_aoa_adc_driver.svh"
