@@ -12,13 +12,13 @@ module tb_aoa_acq;
   `include "sfu_aoa.vh"
   `include "acq_stim.svh"
   `include "aoa_acq_env.svh"
+  `include "sfu_aoa_drift.svh"
 
   localparam longint TIME_START = 64'h00FF_FFF0_0000;
   localparam longint TIME_MASK = (64'd1 << TIME_W) - 1;
   localparam int DET_SYMBOLS = 3;
   localparam int CFO_SYMBOLS = 8;
-  // a quarter sample over 1,024 symbols, in 2^-24 samples
-  localparam real DRIFT_LIMIT = 4096.0;
+  localparam real DRIFT_SIGMAS = 6.0;
 
   bit clk;
   bit rst_n;
@@ -241,6 +241,20 @@ module tb_aoa_acq;
     end
   endtask
 
+  // The front end adds the noise and rounds to a step, so the generator's samples are
+  // the noiseless ones.
+  function automatic sfu_aoa_drift_t expect_drift(acq_frame truth, longint aligned, int slip_start);
+    real window_re[];
+    real window_im[];
+    longint first;
+    first = aligned + sfu_aoa_drift::window_start(FFT_N, slip_start, CFO_SYMBOLS);
+    window_re = new[sfu_aoa_drift::window_length(FFT_N, CFO_SYMBOLS)];
+    window_im = new[window_re.size()];
+    foreach (window_re[n]) truth.sample(first + n, window_re[n], window_im[n]);
+    return sfu_aoa_drift::estimate(window_re, window_im, FFT_N, code_chips, CFO_SYMBOLS,
+                                   front_end.noise * front_end.noise + 1.0 / 12.0, DRIFT_SIGMAS);
+  endfunction
+
   // checks of an OK frame against the truth of its generator
   task automatic check_ok(string name, acq_frame truth, int preamble, real ppm);
     aoa_acq_view view;
@@ -250,6 +264,7 @@ module tb_aoa_acq;
     real offset;
     real b0_offset;
     real true_drift;
+    sfu_aoa_drift_t expected_drift;
     int k;
     int periods;
     view = monitor.end_view;
@@ -265,10 +280,12 @@ module tb_aoa_acq;
       fail($sformatf("%s: base time %0h is not that of sample %0d", name, view.base_time, b0));
     end
 
-    // drift against the true symbol drift in 2^-24 samples
+    // drift against the estimate of the noiseless frame, within 6 sigma of the noise
     true_drift = real'(FFT_N) * ppm * 1.0e-6 / (1.0 + ppm * 1.0e-6) * 16777216.0;
-    if (real'(view.drift) - true_drift > DRIFT_LIMIT || true_drift - real'(view.drift) > DRIFT_LIMIT) begin
-      fail($sformatf("%s: drift %0d, true %0.0f", name, view.drift, true_drift));
+    expected_drift = expect_drift(truth, b0 + 3 * WINDOW / 4, view.slip_start);
+    $display("  %s", sfu_aoa_drift::describe(expected_drift, view.drift));
+    if (!sfu_aoa_drift::passes(expected_drift, view.drift)) begin
+      fail($sformatf("%s: %s", name, sfu_aoa_drift::describe(expected_drift, view.drift)));
     end
 
     // every slip the taps took against the residual rule
