@@ -37,9 +37,8 @@ channel's truth for frames that the test marks:
    * - s_e
      - K − 2 to K + 3
    * - d
-     - the ideal drift for the clock offset, ± 6σ of the carrier estimate
-       plus 64, with σ from K symbol pairs at the strongest chip phase
-       (42 % of the pulse's peak energy) and a factor 2 for adjacent pairs
+     - the estimate of the frame's noiseless samples, ± (6σ_d + T + 64), as
+       derived under Drift below
    * - Path time
      - within 2 samples of the marker's arrival on the line of sight, plus the
        second path's delay when there are two paths
@@ -74,6 +73,70 @@ undithered rounding repeats with the code and can reach 0.02 rad. Frames with
 less noise, saturated frames and two-path frames are compared with the model
 alone, and the two-path runs report their tap and angle errors. For example,
 at N = 256, 20 dB and S = 48 a path at 60 degrees is held to about 0.6 degrees.
+
+Drift
+~~~~~
+
+The block does not promise how close d comes to the true clock offset, so
+we work out what its estimate gives for each frame. Acquisition takes the
+phase of Z = Σ c(j)·conj(c(j−1)) over K products at the tracked chip phase
+and scales it by R·2^24/2π, with R = 10,082/2^16. Both the expected value
+and the noise around it follow from the same sum.
+
+For the expected value we repeat the sum on the frame's noiseless antenna A
+samples (the channel model's in ``tb_aoa``, the generator's in
+``tb_aoa_acq``). The testbench forms the chip sums on the correlator's grid
+and correlates them with the code at the aligned position A = b_0 + 3W/4
+and at the two chip phases either side. The estimate ends with symbol
+s_e − 2 or s_e − 3, depending on its latency, so we take the K products
+ending at each and keep both results as the expected range. For a single
+path the result is the ideal drift within a few units, because the tap only
+scales a single pulse. With two paths the tap at the strongest chip phase
+holds both, and as the pulses drift across a chip boundary their shares of
+the tap change, which turns its phase from symbol to symbol. This is the
+multipath term. For example, a reflector frame of ``aoa_two_path`` at
+−20 ppm and N = 1,024 has an ideal drift of −343,597 and an expected d of
+−335,691 to −335,401, and the block gave −335,581.
+
+A chip phase takes part when its magnitude (max + min/2, as the tracker
+computes it) lies within 6 · 1.58 σ_c of the strongest, since the noise
+moves that magnitude by at most 1.118 σ_c. Where two phases take part, the
+tracked pick may move between them, and the expected range then spans the
+phases of the single products, which holds any weighted mean of them.
+
+For the noise, a correlation c = S + n has a noise n of variance
+
+   σ_c² = 4 · N_nz · σ_s²
+
+per component, with N_nz the code's nonzero chips and σ_s² the noise per
+component of a sample (the channel noise plus 1/12 step² of rounding). The
+SNR is ρ = \|S\|² / (2σ_c²). To first order the phase of a product is the
+true step plus ν(j) − ν(j−1), with var ν = 1/(2ρ), so on one chip phase the
+sum telescopes to (ν(K) − ν(0)) / K. The noise-by-noise terms
+n(j)·conj(n(j−1)) are uncorrelated from one product to the next and add
+1/(2Kρ²). This gives
+
+   σ_Δ² = r / (ρK²) + 1 / (2Kρ²),   σ_d = σ_Δ · R · 2^24 / 2π
+
+with r the number of runs on one chip phase (1 unless the pick can move) and
+\|S\| the weakest correlation in the products.
+
+Two smaller terms are added. Only the top 15 bits of a correlation enter the
+products, which leaves an offset below one LSB (2^(log2 N − 5) sample units)
+per component, worth at most T = 2√2 · LSB · r / (K · \|S\|) rad, scaled to d
+as σ_Δ is. The CORDIC's
+20 micro-rotations, the shift of the step and the floor of d take at most 64
+units. A regression makes about 3,000 of these checks, and the
+noise-by-noise part has a heavier tail than a Gaussian's, so we allow 6σ_d.
+With a Gaussian tail that fails a correct design once in about 170,000
+regressions, where 5σ_d would fail it once in 600.
+
+For example, the acquisition bench's noisy frames at N = 256 and 25 per
+component (about 0 dB per sample) have N_nz = 48 and an amplitude of 100,
+and the whole pulse falls into one chip sum, so ρ = 100² · 48 / (8 · 25²) = 96
+and σ_d = 5,360. Its +20 ppm frame gave
+80,304 against 85,898, 1.04σ_d off and well inside the bound of 32,466. The
+fixed bound of 4,096 used before was below one σ_d there.
 
 Running
 -------
