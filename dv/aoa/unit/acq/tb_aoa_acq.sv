@@ -250,7 +250,13 @@ module tb_aoa_acq;
     first = aligned + sfu_aoa_drift::window_start(FFT_N, slip_start, CFO_SYMBOLS);
     window_re = new[sfu_aoa_drift::window_length(FFT_N, CFO_SYMBOLS)];
     window_im = new[window_re.size()];
-    foreach (window_re[n]) truth.sample(first + n, window_re[n], window_im[n]);
+    foreach (window_re[n]) begin
+      real re;
+      real im;
+      truth.sample(first + n, re, im);
+      window_re[n] = re;
+      window_im[n] = im;
+    end
     return sfu_aoa_drift::estimate(window_re, window_im, FFT_N, code_chips, CFO_SYMBOLS,
                                    front_end.noise * front_end.noise + 1.0 / 12.0, DRIFT_SIGMAS);
   endfunction
