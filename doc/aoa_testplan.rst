@@ -38,7 +38,7 @@ channel's truth for frames that the test marks:
      - K − 2 to K + 3
    * - d
      - the estimate of the frame's noiseless samples, ± (6σ_d + T + 64), as
-       derived under Drift below
+       derived under Drift below, plus a DC term with DC removal on
    * - Path time
      - within 2 samples of the marker's arrival on the line of sight, plus the
        second path's delay when there are two paths
@@ -124,8 +124,12 @@ with r the number of runs on one chip phase (1 unless the pick can move) and
 Two smaller terms are added. Only the top 15 bits of a correlation enter the
 products, which leaves an offset below one LSB (2^(log2 N − 5) sample units)
 per component, worth at most T = 2√2 · LSB · r / (K · \|S\|) rad, scaled to d
-as σ_Δ is. The CORDIC's
-20 micro-rotations, the shift of the step and the floor of d take at most 64
+as σ_Δ is. With DC removal on, the estimate frozen at detection leaves a
+residual r that adds the fixed offset 4r·Σc(m) to every correlation. We
+bound r by the largest mean of the noiseless samples over one symbol, which
+the DC loop follows, plus 6 deviations of the noise averaged over 2^(k+1)
+samples, and add its effect in the same way as T. The CORDIC's 20
+micro-rotations, the shift of the step and the floor of d take at most 64
 units. A regression makes about 3,000 of these checks, and the
 noise-by-noise part has a heavier tail than a Gaussian's, so we allow 6σ_d.
 With a Gaussian tail that fails a correct design once in about 170,000

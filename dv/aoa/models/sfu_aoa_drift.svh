@@ -9,6 +9,7 @@ typedef struct {
   real sigma;
   real sigmas;
   real truncation;
+  real dc;
   real bound;
   real snr;
   int runs;
@@ -58,7 +59,8 @@ class sfu_aoa_drift;
   // phase offset i (-2 to 2) starts 4i + jN after it. A phase counts at a symbol when its
   // magnitude lies within the noise margin of the strongest one's.
   static function sfu_aoa_drift_t estimate(real re[], real im[], int fft_n, int code[],
-                                           int products, real noise_var, real n_sigma);
+                                           int products, real noise_var, real n_sigma,
+                                           int dc_shift = 0);
     sfu_aoa_drift_t result;
     int chip_count;
     int nonzero;
@@ -77,6 +79,8 @@ class sfu_aoa_drift;
     real weakest;
     real sigma_rad;
     real lsb;
+    real residual;
+    int code_sum;
     int changes;
     int best;
 
@@ -85,7 +89,11 @@ class sfu_aoa_drift;
     chip_count = fft_n / 4;
     symbols = products + 2;
     nonzero = 0;
-    foreach (code[m]) if (code[m] != 0) nonzero++;
+    code_sum = 0;
+    foreach (code[m]) begin
+      if (code[m] != 0) nonzero++;
+      code_sum += code[m];
+    end
     if (re.size() < window_length(fft_n, products)) return result;
 
     // chip sums on the correlator's chip grid
@@ -211,11 +219,36 @@ class sfu_aoa_drift;
     lsb = 2.0 ** ($clog2(fft_n) - 5);
     result.truncation = to_drift(2.0 * 1.4143 * lsb * result.runs / (products * weakest));
 
+    // A DC estimate frozen at detection leaves a residual that enters every correlation
+    // as a fixed offset of 4 r times the code's sum. The estimate follows the signal's own
+    // mean, at most that of a symbol, and the noise averaged over 2^(k+1) samples.
+    result.dc = 0.0;
+    if (dc_shift > 0) begin
+      residual = 0.0;
+      for (int j = 0; j < symbols; j++) begin
+        real mean_re;
+        real mean_im;
+        mean_re = 0.0;
+        mean_im = 0.0;
+        for (int n = 0; n < fft_n; n++) begin
+          mean_re += re[8+j*fft_n+n];
+          mean_im += im[8+j*fft_n+n];
+        end
+        mean_re = mean_re / fft_n;
+        mean_im = mean_im / fft_n;
+        if ($sqrt(mean_re * mean_re + mean_im * mean_im) > residual)
+          residual = $sqrt(mean_re * mean_re + mean_im * mean_im);
+      end
+      residual += n_sigma * $sqrt(2.0 * noise_var / (2.0 ** (dc_shift + 1)));
+      if (code_sum < 0) code_sum = -code_sum;
+      result.dc = to_drift(2.0 * 4.0 * residual * code_sum * result.runs / (products * weakest));
+    end
+
     result.low = to_drift(result.low);
     result.high = to_drift(result.high);
     result.nominal = to_drift(result.nominal);
     result.sigma = to_drift(sigma_rad);
-    result.bound = n_sigma * result.sigma + result.truncation + QUANTIZATION;
+    result.bound = n_sigma * result.sigma + result.truncation + result.dc + QUANTIZATION;
     result.valid = 1;
     return result;
   endfunction
@@ -227,9 +260,9 @@ class sfu_aoa_drift;
 
   static function string describe(sfu_aoa_drift_t result, int drift);
     return $sformatf(
-        "drift %0d, expected %0.0f (%0.0f to %0.0f), bound %0.0f = %0.0f x sigma %0.0f + %0.0f + %0.0f, SNR %0.1f dB, %0d run(s) on one phase",
+        "drift %0d, expected %0.0f (%0.0f to %0.0f), bound %0.0f = %0.0f x sigma %0.0f + %0.0f + %0.0f + %0.0f, SNR %0.1f dB, %0d run(s) on one phase",
         drift, result.nominal, result.low, result.high, result.bound, result.sigmas,
-        result.sigma, result.truncation, QUANTIZATION,
+        result.sigma, result.truncation, result.dc, QUANTIZATION,
         (result.snr > 0.0) ? 10.0 * $log10(result.snr) : 0.0, result.runs);
   endfunction
 endclass

@@ -493,6 +493,7 @@ class sfu_aoa_scoreboard;
     real window_im[];
     longint arrival_whole;
     longint first;
+    longint key;
     bit missing;
 
     // the base time on the model's clock, in samples
@@ -521,14 +522,14 @@ class sfu_aoa_scoreboard;
     end
 
     // samples of earlier frames are no longer needed
-    while (clean_re.first(arrival_whole) && arrival_whole < first) begin
-      clean_re.delete(arrival_whole);
-      clean_im.delete(arrival_whole);
+    while (clean_re.first(key) && key < first) begin
+      clean_re.delete(key);
+      clean_im.delete(key);
     end
 
     noise_var = 16.0 * (channel_noise(item) / 2.0 + 1.0 / 12.0);
     expected = sfu_aoa_drift::estimate(window_re, window_im, fft_n, code_chips,
-                                       item.estimate_symbols, noise_var, DRIFT_SIGMAS);
+                                       item.estimate_symbols, noise_var, DRIFT_SIGMAS, dc_shift);
     $display("%s: %s, ideal %0.0f", item.what, sfu_aoa_drift::describe(expected, entry.drift()),
              sfu_aoa_ref_ideal_drift(item.ppm));
     if (!sfu_aoa_drift::passes(expected, entry.drift()))
