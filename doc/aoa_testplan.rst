@@ -90,13 +90,15 @@ and correlates them with the code at the aligned position A = b_0 + 3W/4
 and at the two chip phases either side. The estimate ends with symbol
 s_e − 2 or s_e − 3, depending on its latency, so we take the K products
 ending at each and keep both results as the expected range. For a single
-path the result is the ideal drift within a few units, because the tap only
+path the result is the ideal drift within about 60 units, because the tap only
 scales a single pulse. With two paths the tap at the strongest chip phase
 holds both, and as the pulses drift across a chip boundary their shares of
 the tap change, which turns its phase from symbol to symbol. This is the
-multipath term. For example, a reflector frame of ``aoa_two_path`` at
-−20 ppm and N = 1,024 has an ideal drift of −343,597 and an expected d of
-−335,691 to −335,401, and the block gave −335,581.
+multipath term. For example, a reflector frame that the coverage simulator
+draws in ``aoa_two_path_n1024_w32`` at −20 ppm has an ideal drift of
+−343,597 and an expected d of −335,691 to −335,401, and the block gave
+−335,581. On the two-path channel of the accuracy runs the term reaches
+about 13,000.
 
 A chip phase takes part when its magnitude (max + min/2, as the tracker
 computes it) lies within 6 · 1.58 σ_c of the strongest, since the noise
@@ -140,7 +142,9 @@ component (about 0 dB per sample) have N_nz = 48 and an amplitude of 100,
 and the whole pulse falls into one chip sum, so ρ = 100² · 48 / (8 · 25²) = 96
 and σ_d = 5,360. Its +20 ppm frame gave
 80,304 against 85,898, 1.04σ_d off and well inside the bound of 32,466. The
-fixed bound of 4,096 used before was below one σ_d there.
+fixed bound of 4,096 used before was below one σ_d there. Over the 117
+frames of ``aoa_accuracy_two_path_s1`` the distance of d from the expected
+range has an RMS of 0.94σ_d and a largest value of 3.2σ_d.
 
 Running
 -------
