@@ -98,7 +98,7 @@ class sfu_aoa_scoreboard;
 
   // The channel model drops a frame once it has ended, so we take its samples while it is
   // scheduled, over the first symbols of the preamble, which hold detection and the
-  // estimate.
+  // estimate. They replace older ones, which may lack this frame.
   function void keep_clean_samples(sfu_aoa_expect item);
     real symbol_phys;
     longint first;
@@ -112,7 +112,6 @@ class sfu_aoa_scoreboard;
     for (longint n = first; n < first + count; n++) begin
       real re;
       real im;
-      if (clean_re.exists(n)) continue;
       sfu_model_signal(64.0 * real'(n), re, im);
       clean_re[n] = 4.0 * re;
       clean_im[n] = 4.0 * im;
