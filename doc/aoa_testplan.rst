@@ -90,8 +90,9 @@ and correlates them with the code at the aligned position A = b_0 + 3W/4
 and at the two chip phases either side. The estimate ends with symbol
 s_e − 2 or s_e − 3, depending on its latency, so we take the K products
 ending at each and keep both results as the expected range. For a single
-path the result is the ideal drift within about 60 units, because the tap only
-scales a single pulse. With two paths the tap at the strongest chip phase
+path the result lies within about 120 units of the ideal drift, because the
+tap holds one pulse, whose share of the tap changes but whose phase does
+not. With two paths the tap at the strongest chip phase
 holds both, and as the pulses drift across a chip boundary their shares of
 the tap change, which turns its phase from symbol to symbol. This is the
 multipath term. For example, a reflector frame that the coverage simulator
