@@ -77,29 +77,28 @@ at N = 256, 20 dB and S = 48 a path at 60 degrees is held to about 0.6 degrees.
 Drift
 ~~~~~
 
-The block does not promise how close d comes to the true clock offset, so
-we work out what its estimate gives for each frame. Acquisition takes the
-phase of Z = Σ c(j)·conj(c(j−1)) over K products at the tracked chip phase
-and scales it by R·2^24/2π, with R = 10,082/2^16. Both the expected value
-and the noise around it follow from the same sum.
+The block does not promise how close d comes to the true clock offset, so we
+work out what its estimate gives for each frame. Acquisition takes the phase
+of Z = Σ c(j)·conj(c(j−1)) over K products at the tracked chip phase and
+scales it by R·2^24/2π, with R = 10,082/2^16. Both the expected value and
+the noise around it follow from the same sum.
 
 For the expected value we repeat the sum on the frame's noiseless antenna A
 samples (the channel model's in ``tb_aoa``, the generator's in
 ``tb_aoa_acq``). The testbench forms the chip sums on the correlator's grid
-and correlates them with the code at the aligned position A = b_0 + 3W/4
-and at the two chip phases either side. The estimate ends with symbol
-s_e − 2 or s_e − 3, depending on its latency, so we take the K products
-ending at each and keep both results as the expected range. For a single
-path the result lies within about 120 units of the ideal drift, because the
-tap holds one pulse, whose share of the tap changes but whose phase does
-not. With two paths the tap at the strongest chip phase
-holds both, and as the pulses drift across a chip boundary their shares of
-the tap change, which turns its phase from symbol to symbol. This is the
-multipath term. For example, a reflector frame that the coverage simulator
-draws in ``aoa_two_path_n1024_w32`` at −20 ppm has an ideal drift of
-−343,597 and an expected d of −335,691 to −335,401, and the block gave
-−335,581. On the two-path channel of the accuracy runs the term reaches
-about 13,000.
+and correlates them with the code at the aligned position A = b_0 + 3W/4 and
+at the two chip phases either side. The estimate ends with symbol s_e − 2 or
+s_e − 3, depending on its latency, so we take the K products ending at each
+and keep both results as the expected range. For a single path the result
+lies within about 120 units of the ideal drift, because the tap holds one
+pulse, whose share of the tap changes but whose phase does not. With two
+paths the tap at the strongest chip phase holds both, and as the pulses
+drift across a chip boundary their shares of the tap change, which turns its
+phase from symbol to symbol. This is the multipath term. For example, a
+reflector frame that the coverage simulator draws in
+``aoa_two_path_n1024_w32`` at −20 ppm has an ideal drift of −343,597 and an
+expected d of −335,691 to −335,401, and the block gave −335,581. On the
+two-path channel of the accuracy runs the term reaches about 13,000.
 
 A chip phase takes part when its magnitude (max + min/2, as the tracker
 computes it) lies within 6 · 1.58 σ_c of the strongest, since the noise
@@ -126,10 +125,10 @@ with r the number of runs on one chip phase (1 unless the pick can move) and
 
 Two smaller terms are added. Only the top 15 bits of a correlation enter the
 products, which leaves an offset below one LSB (2^(log2 N − 5) sample units)
-per component, worth at most T = 2√2 · LSB · r / (K · \|S\|) rad, scaled to d
-as σ_Δ is. With DC removal on, the estimate frozen at detection leaves a
-residual r that adds the fixed offset 4r·Σc(m) to every correlation. We
-bound r by the largest mean of the noiseless samples over one symbol, which
+per component, worth at most T = 2√2 · LSB · r / (K · \|S\|) rad, scaled to
+d as σ_Δ is. With DC removal on, the estimate frozen at detection leaves a
+residual δ that adds the fixed offset 4δ·Σc(m) to every correlation. We
+bound δ by the largest mean of the noiseless samples over one symbol, which
 the DC loop follows, plus 6 deviations of the noise averaged over 2^(k+1)
 samples, and add its effect in the same way as T. The CORDIC's 20
 micro-rotations, the shift of the step and the floor of d take at most 64
@@ -140,8 +139,8 @@ regressions, where 5σ_d would fail it once in 600.
 
 For example, the acquisition bench's noisy frames at N = 256 and 25 per
 component (about 0 dB per sample) have N_nz = 48 and an amplitude of 100,
-and the whole pulse falls into one chip sum, so ρ = 100² · 48 / (8 · 25²) = 96
-and σ_d = 5,360. Its +20 ppm frame gave
+and the whole pulse falls into one chip sum, so
+ρ = 100² · 48 / (8 · 25²) = 96 and σ_d = 5,360. Its +20 ppm frame gave
 80,304 against 85,898, 1.04σ_d off and well inside the bound of 32,466. The
 fixed bound of 4,096 used before was below one σ_d there. Over the 117
 frames of ``aoa_accuracy_two_path_s1`` the distance of d from the expected
