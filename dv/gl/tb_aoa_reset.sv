@@ -1,9 +1,6 @@
 // Gate-level reset of sfu_aoa from an unknown state
 
 module tb_aoa_reset;
-  localparam int HOLD_CYCLES = 16;
-  localparam int WATCH_CYCLES = 2000;
-
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic [31:0] prdata;
@@ -43,26 +40,10 @@ module tb_aoa_reset;
 
   wire [2:0] controls = {pready, pslverr, irq};
 
-  task automatic check(string phase, int cycle);
-    if ($isunknown(controls)) begin
-      errors++;
-      if (errors <= 10)
-        $error("%s cycle %0d: unknown control output in %b", phase, cycle, controls);
-    end
-  endtask
+  `include "tb_reset_check.svh"
 
   initial begin
-    // a few clocks in the unknown state, then an asynchronous reset between edges
-    repeat (4) @(posedge clk);
-    #0.3 rst_n = 1'b0;
-    repeat (HOLD_CYCLES) @(posedge clk);
-    #0.1 check("reset", HOLD_CYCLES);
-    #0.2 rst_n = 1'b1;
-
-    for (int cycle = 0; cycle < WATCH_CYCLES; cycle++) begin
-      @(posedge clk);
-      #0.5 check("after reset", cycle);
-    end
+    reset_and_watch();
 
     // pready is high from the third rising edge after the release
     if (pready !== 1'b1) begin
@@ -70,8 +51,6 @@ module tb_aoa_reset;
       $error("pready is %b after reset", pready);
     end
 
-    if (errors == 0) $display("TEST aoa_reset_x PASS");
-    else $fatal(1, "TEST aoa_reset_x FAIL (%0d errors)", errors);
-    $finish;
+    finish_test("aoa_reset_x");
   end
 endmodule
