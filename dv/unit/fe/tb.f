@@ -1,3 +1,4 @@
++incdir+dv/unit/fe
 -f rtl/common.f
 -f rtl/fe.f
 -f rtl/fe/checkers.f

@@ -433,15 +433,6 @@ module tb;
     acq_nco_step <= $urandom;
   endtask
 
-  task automatic time_load(bit [39:0] value);
-    @(negedge clk);
-    host_tb_load <= 1'b1;
-    host_tb_load_value <= value[39:7];
-    @(negedge clk);
-    host_tb_load <= 1'b0;
-    host_tb_load_value <= $urandom;
-  endtask
-
   // gain and saturation with DC removal bypassed and the NCO cleared
   task automatic test_gain();
     int gains[$] = '{8'h40, 8'h00, 8'h10, 8'hFF, 8'h7F, 8'h80, 8'h01, 8'h41};
@@ -576,23 +567,7 @@ module tb;
     mode_now = MODE_NONE;
   endtask
 
-  // loads with the low bits set, a carry across the counter halves and a wrap
-  task automatic test_timebase();
-    $display("test: timebase");
-    time_load(40'hFF_FFFF_FFFF);
-    cycles(3);
-    time_load(40'h00_007F_FF7F);
-    cycles(5);
-    time_load({7'h5A, 33'h1_2345_6789});
-    time_load(40'h12_3456_7801);
-    cycles(2);
-    time_load(40'hFF_FFFF_FE3F);
-    cycles(10);
-    repeat (10) begin
-      time_load({$urandom, $urandom});
-      cycles(random_range(0, 12));
-    end
-  endtask
+  `include "fe_timebase_test.svh"
 
   // a reset in mid-traffic, then traffic from the first cycle after it
   task automatic test_reset();

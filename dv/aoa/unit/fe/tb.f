@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/fe
 rtl/fe/sfu_fe_dc.v
 rtl/fe/sfu_fe_timebase.v
 rtl/aoa/sfu_aoa_fe.v
