@@ -8,6 +8,8 @@ module sfu_aoa_xprod_checker #(
     rst_n,
     aoa_taps_close,
     aoa_taps_period,
+    aoa_taps_hold_a,
+    aoa_taps_hold_b,
     aoa_acq_judge,
     aoa_acq_judge_period,
     aoa_acq_judge_last,
@@ -15,6 +17,11 @@ module sfu_aoa_xprod_checker #(
     aoa_acq_end_status,
     aoa_xprod_done,
     aoa_xprod_sat,
+    aoa_angle_rd_tap,
+    aoa_xprod_rd_p_re,
+    aoa_xprod_rd_p_im,
+    aoa_xprod_rd_e_a,
+    aoa_xprod_rd_e_b,
     xprod_start,
     xprod_fetch,
     xprod_run,
@@ -43,6 +50,8 @@ module sfu_aoa_xprod_checker #(
   input logic rst_n;
   input logic aoa_taps_close;
   input logic [SYM_COUNT_W-1:0] aoa_taps_period;
+  input logic [AOA_HOLD_W-1:0] aoa_taps_hold_a;
+  input logic [AOA_HOLD_W-1:0] aoa_taps_hold_b;
   input logic aoa_acq_judge;
   input logic [SYM_COUNT_W-1:0] aoa_acq_judge_period;
   input logic aoa_acq_judge_last;
@@ -50,6 +59,11 @@ module sfu_aoa_xprod_checker #(
   input logic [RES_STATUS_W-1:0] aoa_acq_end_status;
   input logic aoa_xprod_done;
   input logic aoa_xprod_sat;
+  input logic [AOA_TAP_INDEX_W-1:0] aoa_angle_rd_tap;
+  input logic [AOA_SUM_W-1:0] aoa_xprod_rd_p_re;
+  input logic [AOA_SUM_W-1:0] aoa_xprod_rd_p_im;
+  input logic [AOA_SUM_W-1:0] aoa_xprod_rd_e_a;
+  input logic [AOA_SUM_W-1:0] aoa_xprod_rd_e_b;
   input logic xprod_start;
   input logic xprod_fetch;
   input logic xprod_run;
@@ -182,6 +196,81 @@ module sfu_aoa_xprod_checker #(
   assert property (aoa_xprod_done |-> $past(xprod_period_end_s7))
   else $error("done before the last update of the period");
 
+  // Sums per tap
+  // We add every tap's own products into a copy of its sums when the unit
+  // starts a period, with the bank of that period, and compare the read
+  // port with the copy after each close and after done, when no update is
+  // in flight. A product summed on another tap, or a period summed twice or
+  // not at all, shows on the tap that is read.
+  function automatic logic [AOA_SUM_W-1:0] add_signed(logic [AOA_SUM_W-1:0] old,
+                                                      logic signed [35:0] value);
+    logic signed [AOA_SUM_W+1:0] sum = (AOA_SUM_W + 2)'(signed'(old)) + (AOA_SUM_W + 2)'(value);
+    if (sum > (AOA_SUM_W + 2)'(2 ** (AOA_SUM_W - 1) - 1)) return {1'b0, {(AOA_SUM_W - 1) {1'b1}}};
+    if (sum < -(AOA_SUM_W + 2)'(2 ** (AOA_SUM_W - 1))) return {1'b1, {(AOA_SUM_W - 1) {1'b0}}};
+    return sum[AOA_SUM_W-1:0];
+  endfunction
+
+  function automatic logic [AOA_SUM_W-1:0] add_unsigned(logic [AOA_SUM_W-1:0] old,
+                                                        logic signed [35:0] value);
+    logic [AOA_SUM_W:0] sum = {1'b0, old} + (AOA_SUM_W + 1)'(value);
+    return sum[AOA_SUM_W] ? '1 : sum[AOA_SUM_W-1:0];
+  endfunction
+
+  function automatic logic signed [35:0] operand(logic [AOA_HOLD_W-1:0] hold, int tap, int part);
+    return 36'(signed'(hold[AOA_TAP_PAIR_W*tap+AOA_TAP_W*part+AOA_OPND_SHIFT+:AOA_OPND_W]));
+  endfunction
+
+  logic [4*AOA_SUM_W-1:0] xprod_copy[WINDOW];
+  logic xprod_copy_valid;
+  logic xprod_compare;
+  logic [AOA_TAP_INDEX_W-1:0] xprod_read_tap;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xprod_copy_valid <= 1'b0;
+      xprod_compare <= 1'b0;
+    end else begin
+      if (xprod_start) xprod_copy_valid <= 1'b1;
+      xprod_compare <= xprod_copy_valid && (aoa_taps_close || aoa_xprod_done);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    xprod_read_tap <= aoa_angle_rd_tap;
+    if (xprod_start) begin
+      for (int tap = 0; tap < WINDOW; tap++) begin
+        automatic logic signed [35:0] a_i = operand(aoa_taps_hold_a, tap, 0);
+        automatic logic signed [35:0] a_q = operand(aoa_taps_hold_a, tap, 1);
+        automatic logic signed [35:0] b_i = operand(aoa_taps_hold_b, tap, 0);
+        automatic logic signed [35:0] b_q = operand(aoa_taps_hold_b, tap, 1);
+        automatic logic [4*AOA_SUM_W-1:0] old = xprod_first ? '0 : xprod_copy[tap];
+        xprod_copy[tap] <= {
+          add_unsigned(old[3*AOA_SUM_W+:AOA_SUM_W], b_i * b_i + b_q * b_q),
+          add_unsigned(old[2*AOA_SUM_W+:AOA_SUM_W], a_i * a_i + a_q * a_q),
+          add_signed(old[AOA_SUM_W+:AOA_SUM_W], a_i * b_q - a_q * b_i),
+          add_signed(old[0+:AOA_SUM_W], a_i * b_i + a_q * b_q)
+        };
+      end
+    end
+  end
+
+  logic [4*AOA_SUM_W-1:0] xprod_read_copy;
+
+  always_comb begin
+    xprod_read_copy = '0;
+    for (int tap = 0; tap < WINDOW; tap++) begin
+      if (int'(xprod_read_tap) == tap) xprod_read_copy = xprod_copy[tap];
+    end
+  end
+
+  wire [4*AOA_SUM_W-1:0] xprod_read_sums = {
+    aoa_xprod_rd_e_b, aoa_xprod_rd_e_a, aoa_xprod_rd_p_im, aoa_xprod_rd_p_re
+  };
+
+  a_sums :
+  assert property (xprod_compare |-> xprod_read_sums == xprod_read_copy)
+  else $error("tap %0d sums %h, expected %h", xprod_read_tap, xprod_read_sums, xprod_read_copy);
+
   // The flag moves only with an update, or clears when a frame's first
   // period starts.
   a_sat_with_update :
@@ -198,6 +287,8 @@ bind sfu_aoa_xprod sfu_aoa_xprod_checker #(
     .rst_n(rst_n),
     .aoa_taps_close(aoa_taps_close),
     .aoa_taps_period(aoa_taps_period),
+    .aoa_taps_hold_a(aoa_taps_hold_a),
+    .aoa_taps_hold_b(aoa_taps_hold_b),
     .aoa_acq_judge(aoa_acq_judge),
     .aoa_acq_judge_period(aoa_acq_judge_period),
     .aoa_acq_judge_last(aoa_acq_judge_last),
@@ -205,6 +296,11 @@ bind sfu_aoa_xprod sfu_aoa_xprod_checker #(
     .aoa_acq_end_status(aoa_acq_end_status),
     .aoa_xprod_done(aoa_xprod_done),
     .aoa_xprod_sat(aoa_xprod_sat),
+    .aoa_angle_rd_tap(aoa_angle_rd_tap),
+    .aoa_xprod_rd_p_re(aoa_xprod_rd_p_re),
+    .aoa_xprod_rd_p_im(aoa_xprod_rd_p_im),
+    .aoa_xprod_rd_e_a(aoa_xprod_rd_e_a),
+    .aoa_xprod_rd_e_b(aoa_xprod_rd_e_b),
     .xprod_start(xprod_start),
     .xprod_fetch(xprod_fetch),
     .xprod_run(xprod_run),
