@@ -129,6 +129,19 @@ module sfu_aoa_angle_formal #(
     end
   end
 
+  // an entry only for a frame that has ended
+  logic owed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owed <= 1'b0;
+    else if (any_end) owed <= 1'b1;
+    else if (aoa_result_push) owed <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) a_push_owed : assert (!aoa_result_push || owed);
+  end
+
   // Done to push
   // With the OK end in, the entry is pushed W + 63 cycles after done when a
   // path is found and W + 11 cycles after it when none is, never later.
