@@ -173,10 +173,14 @@ a clear one. The harness notes how many entries are ahead of it when it is
 kept and counts them down with the pops. The head must show the tracked
 entry exactly when none is ahead of it, with word 0 (status, tag and S) as
 pushed, and never again after its pop or a flush. Because the tracked push
-is arbitrary, every entry comes out in push order and exactly once. A push
-that finds no room must be counted, and the drop count must equal the
-harness's count in every cycle, saturation included. abc pdr proves both
-depths without a bound.
+is arbitrary, every kept entry comes out in push order and once.
+
+The drop count is part of the same property. A push that finds no room
+must raise ``aoa_host_fifo_drop`` instead of the accept, and the drop count
+must equal the harness's count in every cycle, saturation included. A push
+is therefore either delivered once, in order, or counted, and a flush
+clears both the entries and the count. abc pdr proves both depths without
+a bound.
 
 Periods and tap sums
 ~~~~~~~~~~~~~~~~~~~~
@@ -190,32 +194,51 @@ places the bases itself. The sample at offset N + slip from the base of
 period s is the base of period s + 1, so a slip of +1 leaves one sample in no
 period and a slip of -1 ends the period one sample early, at N - 2.
 
+The ``period`` task asserts that the unit takes exactly the samples of
+these reference periods, at their offsets (``a_take``, ``a_offset0``,
+``a_offset1``). This is the first half of the slip rule: a slip moves the
+next base by exactly one sample, later or earlier, and a boundary without a
+slip moves it by none. For example, with a slip of -1 at the end of period
+3, the unit must take offset 0 of period 4 one sample after offset 254 of
+period 3, and any other offset in that cycle fails ``a_offset0`` or
+``a_offset1``.
+
 From these bases the top predicts which lag class each sample reaches and
 when. A sample is sorted to its class in the next cycle, and a lane-1 sample
 at a multiple of four waits one cycle more. Each tap signs it with the chip
-of that cycle and adds it in the cycle after. The top asserts that every one
-of the 2W + 8 adders of each antenna adds, in every cycle, exactly the
-reference sample of its class times the chip of that sample's distance from
-the base, or nothing. With the close three cycles after a period's last
-sample and the restart of the adders in the cycle after a close, each held
-tap is exactly h_X(s, k) of the specification. A slip therefore moves the
-base by one sample and never moves a sum to another tap.
+of that cycle and adds it in the cycle after. The ``terms`` task asserts
+that every one of the 2W + 8 adders of each antenna adds, in every cycle,
+exactly the reference sample of its class times the chip of that sample's
+distance from the base, or nothing (``a_term``). With the close three cycles
+after a period's last sample and the restart of the adders in the cycle
+after a close, each held tap is exactly h_X(s, k) of the specification.
+This is the second half of the slip rule inside the tap unit: a slip moves
+the base, and with it the chip that each sample meets, but no sample ever
+reaches the sum of another lag.
 
 The ``period`` and ``terms`` tasks are proved without a bound by k-induction
 (yosys-smtbmc with yices at depth 4, and with bitwuzla at depth 2, which
-closes in under two minutes where yices had not finished in 20). Induction needs
-helper assertions, named ``h_*``, that tie the unit's offset, slip, period
-count, waiting sample and code copy to the reference. They are asserted like
-the properties, so a wrong helper fails the task. A fault in the unit then
-usually shows as a failed induction, reported as ``UNKNOWN``, whose trace
-starts from an unreachable state. The same harness in mode bmc to about 270
-cycles gives a real trace.
+closes in under two minutes where yices had not finished in 20). Induction
+needs helper assertions, named ``h_*``, that tie the unit's offset, slip,
+period count, waiting sample and code copy to the reference. They are
+asserted like the properties, so a wrong helper fails the task. A fault in
+the unit then usually shows as a failed induction, reported as ``UNKNOWN``,
+whose trace starts from an unreachable state. The same harness in mode bmc
+to about 270 cycles gives a real trace.
 
 The ``runs`` task shows that a run of the adders, from a restart to a
-close, holds samples of one period only and all of them. Counting them needs
-an invariant across a whole period, so this task is bounded: 262 cycles from
-a start in the first cycle after the reset, with a free lane and free slips,
-which reaches the close of period 1.
+close, holds samples of one period only and all of them (``a_one_period``,
+``a_close_whole``). It is bounded to 262 cycles from a start in the first
+cycle after the reset, with a free lane and free slips. Period 0 takes
+N/2 = 128 cycles, period 1 at most one sample more, and each close comes
+three cycles after the last sample, so the bound reaches the close of
+period 1 in every case. The two periods are the two ways a run begins,
+after a restart and after a close, and each ends with any of the three
+slips. A later period begins like period 1, from a close with its base on
+either lane, and both lanes occur there because the start lane and the slip
+are free. Counting a whole period needs an invariant across N/2 cycles,
+which we have not written. abc pdr did not prove the task without
+a bound within 25 minutes.
 
 Cross products
 ~~~~~~~~~~~~~~
@@ -232,8 +255,8 @@ The ``done`` task asserts that ``aoa_xprod_done`` comes exactly JD + T + 7 =
 within JD - 1 cycles, in a frame that no error has ended, and at no other
 time. It also follows the watched tap through its multiplier's ring of sums.
 Only an update of the watched tap may rewrite its slot, and the ring is back
-in tap order at every close and at done. The bound of 240 cycles holds two
-periods with their products.
+in tap order at every close and at done, whatever the spacing of the
+closes.
 
 The ``sums`` task checks the data. Closes come every N/2 - 1 cycles from
 cycle 1, and every tap of every period holds values of its own, so a
@@ -243,8 +266,23 @@ period with saturation, writing at the first judged period of a frame, and
 the read port must return these sums after each close and at done. The
 unit keeps its real multipliers and adders. With free operand values the
 solver had not closed the first comparison within ten minutes, even with a
-stand-in for the multiplier, which is why the values are fixed. The bound of 240 cycles
-covers a period that writes the sums and one that adds to them.
+stand-in for the multiplier, which is why the values are fixed.
+
+This is the half of the slip rule that lives in the cross products. A slip
+changes nothing here but the time between two closes, and the ring proof
+holds for every spacing, so each product lands in the sums of its own tap
+whatever the slips were. The ``sums`` task adds that the values summed are
+the tap's own products, at the shortest spacing only.
+
+Both tasks are bounded to 240 cycles. With closes in cycle 1 and cycle 128,
+the first period's done comes in cycle 110 and the second's in cycle 237,
+so the bound holds two whole periods with their products: a frame's first
+period, which writes the sums, and a later one, which adds to them and runs
+its schedule up to the next close. A third period starts from the state of
+the second, because the ring is back in tap order at every close. abc pdr
+did not prove the ``done`` task without a bound within 20 minutes, and
+k-induction would need a helper for each of the seven stages of the
+multiplier pipeline and its tags.
 
 Angle unit
 ~~~~~~~~~~
@@ -256,10 +294,74 @@ before its done, because it comes with the marker judgment, and the next
 done comes at least N/2 + JD cycles after the previous push or abort. The
 entry must then be pushed exactly W + 63 cycles after done when a path is
 found and W + 11 cycles after it when none is (79 and 27 at W = 16), and a
-frame never waits longer. The bound of 100 cycles holds one frame whose done
-comes in the first 21 cycles. A push or an abort returns the unit to the
-same idle state, apart from the calibration, so we take one frame as
-representative, but the proof does not show it.
+frame never waits longer (``a_push_time``, ``a_push_bound``). An entry is
+only ever pushed for a frame that has ended (``a_push_owed``).
+
+The bound of 100 cycles holds one frame whose done comes in the first 21
+cycles, with its push at most 79 cycles later. A push or an abort returns
+the unit to the same idle state, apart from the calibration, so we take
+one frame as representative, but the proof does not show it. abc pdr did
+not prove the task without a bound within 20 minutes. The unit holds the
+CORDIC, the search and the calibration, and an induction would need their
+state tied to the time since done.
+
+From the marker period to the result
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The result follows the marker period by a fixed time, which we prove in
+three links. Each link is proved on its own unit, and what one proof
+asserts about its outputs is what the next proof assumes about its inputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 18 30
+
+   * - Link
+     - Cycles
+     - Task
+     - Bound
+   * - Last sample of the marker period to its close
+     - 3
+     - ``aoa_taps_period``
+     - unbounded
+   * - Close to ``aoa_xprod_done``
+     - 109
+     - ``aoa_xprod_done``
+     - 240 cycles
+   * - Done to the push, with a path
+     - 79
+     - ``aoa_angle``
+     - 100 cycles
+   * - Done to the push, without a path
+     - 27
+     - ``aoa_angle``
+     - 100 cycles
+
+The push therefore comes 188 cycles after the marker period's close with a
+path and 136 without, or 191 and 139 cycles after the cycle that holds the
+period's last sample. At 500 MHz that is under 0.4 µs.
+
+The links join as follows. The tap unit's proof shows each close three
+cycles after the last sample of its period, and because a period holds at
+least N - 1 samples at two a cycle, closes come at least N/2 - 1 cycles
+apart, which is what the cross-product proof assumes. That the holding bank
+stays put between closes is checked only in simulation
+(``a_hold_stable``). The cross-product proof shows done exactly 109 cycles
+after a judged marker period's close, and at no other time. The angle
+proof assumes that the frame's OK end came before done, which holds
+because acquisition gives the OK end with the marker judgment, at most
+JD - 1 cycles after the close. It also assumes that done comes at least
+N/2 + JD cycles after the previous push or abort. The cross products alone
+only keep two dones N/2 - 1 cycles apart, so this part rests on
+acquisition, which must find the next frame and run its periods before the
+next done. In simulation the checker asserts only that no done comes
+before the previous frame's push (``a_one_frame``).
+
+Properties and their simulation assertions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every proved property also runs as a concurrent assertion in the bound
+checkers, for every build the testbenches run.
 
 .. list-table::
    :header-rows: 1
@@ -272,13 +374,13 @@ representative, but the proof does not show it.
        ``a_track_place``, ``a_empty_head``)
      - ``aoa_fifo``
      - ``sfu_aoa_host_checker``: ``a_fifo_order`` against a shadow FIFO
-   * - FIFO level, flags, acceptance and drops (``a_level``, ``a_flags``,
-       ``a_accept``, ``a_drop_count``)
+   * - FIFO level, flags, acceptance and counted drops (``a_level``,
+       ``a_flags``, ``a_accept``, ``a_drop_count``)
      - ``aoa_fifo``
      - ``sfu_aoa_host_checker``: ``a_fifo_count``, ``a_fifo_flags``,
-       ``a_no_push_lost``
-   * - Samples taken at the reference offsets (``a_take``, ``a_offset0``,
-       ``a_offset1``)
+       ``a_no_push_lost``, ``a_drops_flushed``
+   * - Samples taken at the reference offsets, so a slip moves the base by
+       one sample (``a_take``, ``a_offset0``, ``a_offset1``)
      - ``aoa_taps_period``
      - ``sfu_aoa_taps_checker``: ``a_base_step``, ``a_period_samples``
    * - Close three cycles after a period's last sample, with its number
@@ -302,15 +404,20 @@ representative, but the proof does not show it.
      - ``sfu_aoa_xprod_checker``: ``a_ring_head``, ``a_ring_home``
    * - Sums of a tap (``a_sums``)
      - ``aoa_xprod_sums``
-     - none, the unit testbench compares every sum with its reference
+     - ``sfu_aoa_xprod_checker``: ``a_sums``, for every tap against a copy
+       of the sums kept by the checker
    * - Done to push (``a_push_time``, ``a_push_bound``)
      - ``aoa_angle``
      - ``sfu_aoa_angle_checker``: ``a_push_time``, ``a_push_time_bound``,
        ``a_push_bound``
+   * - Push only for an ended frame (``a_push_owed``)
+     - ``aoa_angle``
+     - ``sfu_aoa_angle_checker``: ``a_push_owed``
 
 The checkers run in the unit testbenches of the taps and cross products at
-every accepted build (``aoa_xprod_*`` and ``aoa_taps_*``) and of the angle
-unit at W = 16, 32 and 64 (``aoa_angle_unit*``, ``aoa_cal_unit*``).
+every accepted build (``aoa_xprod_*`` and ``aoa_taps_*``), of the angle
+unit at W = 16, 32 and 64 (``aoa_angle_unit*``, ``aoa_cal_unit*``), of the
+host (``aoa_host_unit*``) and in every top-level run of the block.
 
 The proofs were seen to fail on faulty copies of the units. With the next
 read pointer left on the write pointer after a flush, ``a_track_head`` fails
@@ -320,12 +427,14 @@ the slip taken at offset N - 2 instead of N - 9, or with the sample after a
 +1 slip kept, the ``period`` task fails, and in mode bmc the first of these
 fails ``a_offset1`` and ``a_take`` in cycle 129. With every tap reading the
 code entry after its own, ``a_term`` fails in the ``terms`` task. With the
-products started one cycle early, ``a_done_time`` fails in cycle 110. With the ring's head read from its tail, which
-adds each tap to its neighbour's sum, ``a_sums`` fails in cycle 239 while
-the ring properties still hold. With the normalization one stage shorter,
-the angle task fails in cycle 81. A drop count that wraps instead of
-saturating was not found by abc pdr within 15 minutes, because it needs
-65,536 drops.
+products started one cycle early, ``a_done_time`` fails in cycle 110. With
+the ring's head read from its tail, which adds each tap to its neighbour's
+sum, ``a_sums`` fails in cycle 239 while the ring properties still hold.
+With the normalization one stage shorter, the angle task fails in cycle 81.
+A drop count that wraps instead of saturating was not found by abc pdr
+within 15 minutes, because it needs 65,536 drops. The checker's ``a_sums``
+was seen to fire in ``aoa_xprod_n256_w16`` with the sign of its own P
+imaginary part swapped.
 
 Runs
 ----
@@ -481,12 +590,15 @@ W = 16, and the other builds are checked only by the simulation assertions.
 The FIFO proof compares only the tracked entry's top bit and word 0, and
 the other bits travel through the same registers.
 
-The sums proof follows fixed tap values through fixed close times. It shows
-that each tap's sums are built from its own products in every summed
-period, but not the arithmetic for every value, no sum saturates, and the
-noise sums and the floor are not followed. The unit testbench compares every
-sum, saturated ones included, with its reference. The angle proof checks
-the time of the push, not the entry, whose fields the angle unit's testbench
-compares. When it fails, abc reports the failing cycle, but
-``yosys-witness`` could not convert that trace for this model, so the task
-ends as ``ERROR`` rather than ``FAIL``, with the cycle in its log.
+The sums proof follows fixed tap values through closes at the shortest
+spacing. It shows that each tap's sums are built from its own products in
+every summed period, but not the arithmetic for every value or spacing, no
+sum saturates, and the noise sums and the floor are not followed. The ring
+proof covers every spacing, and the checker's ``a_sums`` compares every
+tap, saturated sums included, in every simulation run. The latency from
+the marker period to the push is proved in three links, and the angle
+link assumes a gap between frames that only acquisition keeps. The angle
+proof checks the time of the push, not the entry, whose fields the angle
+unit's testbench compares. When it fails, abc reports the failing cycle,
+but ``yosys-witness`` could not convert that trace for this model, so the
+task ends as ``ERROR`` rather than ``FAIL``, with the cycle in its log.

@@ -177,7 +177,9 @@ accumulator) unless a size is given.
 | `sfu_aoa` line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 99 of 107 covergroup bins and 18 of 19 cover properties, each miss with its reason in `doc/coverage.rst` | `make coverage-aoa` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
-| Angle block: FIFO order and drops, tap periods and sums, cross-product rings and sums, close-to-done and done-to-push times | proved at N = 256, W = 16 | FIFO (depths 2 and 4), tap periods and adder terms unbounded, adder runs to 262 cycles, cross products to 240 (two periods), angle unit to 100 (one frame) | `make formal` |
+| Angle block: result FIFO keeps order, delivers each kept entry once and counts every drop | proved at N = 256, W = 16 | unbounded at depths 2 and 4 | `make formal` |
+| Angle block: a slip moves the window base by exactly one sample and never moves a sum | proved at N = 256, W = 16 | base step and adder terms unbounded, adder runs to 262 cycles (two periods), cross-product rings to 240 cycles, sums to 240 cycles at fixed values | `make formal` |
+| Angle block: result after the marker period's close, N = 256, W = 16 | proved within a bound | 188 cycles with a path, 136 without, in three links: close 3 cycles after the last sample (unbounded), close to done 109 (to 240 cycles), done to push 79 or 27 (to 100 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +224.9 ps and hold +26.7 ps, BC setup +799.5 ps and hold +10.5 ps, no unrouted net, no router DRC | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked, on the RTL before the front end's DC removal and timebase moved into modules of their own (see the known issues) | `make pnr` |
@@ -375,8 +377,6 @@ Angle-of-arrival block:
   `aoa_random_n256_w16` ended a clean 19-symbol frame at −20 ppm and 20 dB
   with `LOST_LOCK`. The cause of the second is not known. It may be a
   design fault or a test expectation.
-  `make formal` holds no proof of the block yet (the result FIFO's order,
-  the slip that moves the base by one sample, the result within its bound).
   Its covergroups run in the simulator, where the top-level runs left 4 of 80
   bins unhit. They belong to the refused build N = 256 with W = 64, to slips
   at zero drift, which cannot happen, and to ψ exactly at the span's low
@@ -386,5 +386,8 @@ Angle-of-arrival block:
   take a tap just past that when E barely crosses the threshold (1.52 in
   one accuracy frame, matching the model), so the accuracy test checks the
   angle alone against the channel.
-- The timebase test of the block's front-end bench repeats that of the
-  baseband's front-end bench instead of sharing it.
+- The angle block's proofs run at N = 256 and W = 16 only. The adder runs,
+  the cross products and the angle unit are proved to a bound (262, 240 and
+  100 cycles), the sums only at fixed tap values and the shortest spacing of
+  closes, and the proof from done to the push assumes the gap between
+  frames that acquisition keeps (`doc/formal.rst`).
