@@ -31,12 +31,17 @@ export out
 
 list=()
 # a file without tasks runs as one task of its own name
+# An *_unbounded task repeats a bounded one without the bound at several
+# CPU-minutes, so it runs only with FORMAL_ALL=1.
 for sby in *.sby; do
   tasks=$(sby --dumptasks "$sby")
   if [ -z "$tasks" ]; then
     list+=("$sby")
   fi
   for task in $tasks; do
+    if [[ "$task" == *_unbounded && "${FORMAL_ALL:-0}" != 1 ]]; then
+      continue
+    fi
     list+=("$sby $task")
   done
 done
