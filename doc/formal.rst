@@ -236,9 +236,11 @@ period 1 in every case. The two periods are the two ways a run begins,
 after a restart and after a close, and each ends with any of the three
 slips. A later period begins like period 1, from a close with its base on
 either lane, and both lanes occur there because the start lane and the slip
-are free. Counting a whole period needs an invariant across N/2 cycles,
-which we have not written. abc pdr did not prove the task without
-a bound within 25 minutes.
+are free. The task ``runs_unbounded`` proves the same properties with abc
+pdr without a bound, still from the one start. It takes about 10
+CPU-minutes, against about 3.5 for the bounded task, so ``run.sh`` runs it
+only with ``FORMAL_ALL=1`` and ``make formal`` keeps the bounded form. A
+start in any later cycle or a second start is covered only by the bound.
 
 Cross products
 ~~~~~~~~~~~~~~
@@ -440,101 +442,136 @@ Runs
 ----
 
 The schedule proofs are bounded, while the bank groups are proved without a
-bound. The run times were measured with two tasks at a time
-(``JOBS=2 make formal``) on shared cores, and the engine's tasks took about
-6 minutes. The angle block's tasks were measured in a later run of the same
-kind, in which the engine's tasks took about as long as below and the whole
-run took about 14 minutes.
+bound. The times below come from one whole run of ``JOBS=2 make formal``
+on shared cores that were heavily loaded (a load of about 20 on 8 cores),
+so the wall times are two to four times those of a quieter run. The CPU
+times are those the solvers report. The run took 26 minutes of wall time
+and 33 CPU-minutes, of which the engine's tasks took 16 and the angle
+block's 17. The ``runs_unbounded`` task was run once outside ``make
+formal``, from the same harness, under the same load.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 16 26 26
+   :widths: 24 8 16 28 12 12
 
    * - Task
      - N
      - Engine
      - Bound
-     - Time
+     - Wall
+     - CPU
    * - ``fft_seq_n64``
      - 64
      - abc pdr
      - unbounded
-     - 40 s
+     - 55 s
+     - 48 s
    * - ``fft_seq_n128``
      - 128
      - abc pdr
      - unbounded
-     - 98 s
+     - 134 s
+     - 108 s
    * - ``fft_seq_n256``
      - 256
      - abc pdr
      - unbounded
-     - 115 s
+     - 139 s
+     - 135 s
    * - ``fft_sched_n64``
      - 64
      - abc bmc3
      - 606 cycles, scripted
-     - 6 s
+     - 23 s
+     - 11 s
    * - ``fft_sched_n128``
      - 128
      - abc bmc3
      - 818 cycles, scripted
-     - 6 s
+     - 24 s
+     - 13 s
    * - ``fft_sched_n256``
      - 256
      - abc bmc3
      - 1,196 cycles, scripted
-     - 7 s
+     - 20 s
+     - 15 s
    * - ``fft_sched_free_n64``
      - 64
      - abc bmc3
      - 115 cycles, free inputs
-     - 197 s
+     - 385 s
+     - 319 s
    * - ``fft_sched_free_n128``
      - 128
      - abc bmc3
      - 78 cycles, free inputs
-     - 197 s
+     - 358 s
+     - 303 s
    * - ``aoa_fifo_d2``
      - 256
      - abc pdr
      - unbounded, FIFO_DEPTH = 2
+     - 46 s
      - 11 s
    * - ``aoa_fifo_d4``
      - 256
      - abc pdr
      - unbounded, FIFO_DEPTH = 4
-     - 56 s
+     - 165 s
+     - 58 s
    * - ``aoa_taps_period``
      - 256
      - smtbmc yices
      - unbounded, k-induction at depth 4
-     - 2 s
+     - 4 s
+     - 1 s
    * - ``aoa_taps_terms``
      - 256
      - smtbmc bitwuzla
      - unbounded, k-induction at depth 2
-     - 42 s
+     - 135 s
+     - 67 s
    * - ``aoa_taps_runs``
      - 256
      - abc bmc3
      - 262 cycles, one start
-     - 163 s
+     - 371 s
+     - 208 s
+   * - ``aoa_taps_runs_unbounded``
+     - 256
+     - abc pdr
+     - unbounded, one start, only with FORMAL_ALL=1
+     - 1,259 s
+     - 613 s
    * - ``aoa_xprod_done``
      - 256
      - abc bmc3
      - 240 cycles, free inputs
-     - 161 s
+     - 470 s
+     - 256 s
    * - ``aoa_xprod_sums``
      - 256
      - abc bmc3
      - 240 cycles, fixed closes and tap values
-     - 311 s
+     - 544 s
+     - 371 s
    * - ``aoa_angle``
      - 256
      - abc bmc3
      - 100 cycles, one frame
-     - 57 s
+     - 191 s
+     - 70 s
+
+The angle block's share is above the 15 CPU-minutes we aim for. Three
+tasks cost most: the cross-product sums (6.2 CPU-minutes), close to done
+(4.3) and the bounded adder runs (3.5). Each has a cheaper form that we
+have not measured. The sums task bounded to 130 cycles checks one summed
+period and leaves a period that adds to earlier sums to the checker's
+``a_sums``. The done task bounded to 115 cycles holds one period and its
+done, and leaves the ring across a second close to ``a_ring_home``. The
+runs task bounded to 135 cycles reaches the close of period 0 and leaves
+a run that begins after a close to the simulation.
 
 The scripted tasks commit a code in cycle 1 and offer frames back to back
 from cycle 3, with no memory hold and no CIR read. The spectrum run starts
@@ -584,8 +621,9 @@ simulation assertions.
 
 In the angle-of-arrival block, the proofs of the FIFO and of the tap unit's
 periods and adder terms hold without a bound, and the others are bounded:
-the runs of the adders to 262 cycles from one start, the cross products to
-two periods and the angle unit to one frame. Everything runs at N = 256 and
+the runs of the adders to 262 cycles from one start (without a bound from
+that start only with ``FORMAL_ALL=1``), the cross products to two periods
+and the angle unit to one frame. Everything runs at N = 256 and
 W = 16, and the other builds are checked only by the simulation assertions.
 The FIFO proof compares only the tracked entry's top bit and word 0, and
 the other bits travel through the same registers.

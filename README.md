@@ -178,7 +178,7 @@ accumulator) unless a size is given.
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Angle block: result FIFO keeps order, delivers each kept entry once and counts every drop | proved at N = 256, W = 16 | unbounded at depths 2 and 4 | `make formal` |
-| Angle block: a slip moves the window base by exactly one sample and never moves a sum | proved at N = 256, W = 16 | base step and adder terms unbounded, adder runs to 262 cycles (two periods), cross-product rings to 240 cycles, sums to 240 cycles at fixed values | `make formal` |
+| Angle block: a slip moves the window base by exactly one sample and never moves a sum | proved at N = 256, W = 16 | base step and adder terms unbounded, adder runs to 262 cycles (two periods) and unbounded from one start with `FORMAL_ALL=1`, cross-product rings to 240 cycles, sums to 240 cycles at fixed values | `make formal` |
 | Angle block: result after the marker period's close, N = 256, W = 16 | proved within a bound | 188 cycles with a path, 136 without, in three links: close 3 cycles after the last sample (unbounded), close to done 109 (to 240 cycles), done to push 79 or 27 (to 100 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +224.9 ps and hold +26.7 ps, BC setup +799.5 ps and hold +10.5 ps, no unrouted net, no router DRC | `make pnr` |
