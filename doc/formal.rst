@@ -16,7 +16,9 @@ its units, described after the engine's.
 ``.sby`` file in ``dv/formal`` into ``build/formal`` and prints one line per
 task. A task passes only when the solver reports a pass. A failure, an
 error or an undecided result fails the run, and the log of each task stays
-in ``build/formal``.
+in ``build/formal``. A task named ``*_unbounded`` repeats a bounded task
+without its bound and runs only with ``FORMAL_ALL=1 make formal``, because
+it costs several CPU-minutes more.
 
 Bank groups of the sequencer
 ----------------------------
