@@ -50,7 +50,7 @@ channel's truth for frames that the test marks:
    * - Window placement
      - single path: the tap between 3W/4 − 1 and 3W/4 + 4, and in ``aoa_los``
        and ``aoa_ppm`` the path between 3W/4 − 1.25 − D and 3W/4 + 4.25 + D,
-       with D = (s_e + 2)·|d|/2^24 the drift before the slips start, because A
+       with D = (s_e + 2)·\|d\|/2^24 the drift before the slips start, because A
        lies on the chip grid
    * - Latency
      - ``irq`` high at most 600 cycles after the cycle that holds the last
