@@ -51,6 +51,16 @@ AOA_SETS = [
     ("tb_aoa_angle", ("-GFFT_N=256", "-GWINDOW=16")),
     ("tb_aoa_cal", ("-GFFT_N=256", "-GWINDOW=16")),
 ]
+# Runs whose builds are made only for a cell of the N x W cross of cg_build, which a build
+# samples once at the start. Each is the register test, the shortest run of its build, and
+# the other runs of these builds are left out because they added no line or branch.
+AOA_CELL_RUNS = [
+    "aoa_regs_n256_w32",
+    "aoa_regs_n512_w16",
+    "aoa_regs_n512_w32_random_init",
+    "aoa_regs_n1024_w16",
+    "aoa_regs_n1024_w64_d32",
+]
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 POINT = re.compile(r"^C '(\x01[^']*)' (\d+)$")
 
@@ -427,6 +437,7 @@ def report_bins(covers, reasons, report, problems, whole_list, top_runs, block):
         print(f"  {label}: {reasons.get(label, 'no reason recorded')}")
     unexplained = [label for label in missed if label not in reasons]
     if whole_list:
+        problems += [f"{label}: never hit and no reason in the list" for label in unexplained]
         for label in sorted(reasons):
             if not block.owns(label):
                 continue
@@ -547,8 +558,8 @@ def build_and_run(args, runs, builds, failed, data_files, cost):
             block = owner[key].name
             cost[block]["build"] += cpu
             cost[block]["end"] = time.time() - start
-            print(f"{'BUILT' if ok else 'BUILD FAIL':20s} {label:36s} {seconds:7.1f} s  "
-                  f"{' '.join(key[3])}", flush=True)
+            print(f"{'BUILT' if ok else 'BUILD FAIL':20s} {label:36s} {seconds:7.1f} s "
+                  f"{cpu:7.1f} s CPU  {' '.join(key[3])}", flush=True)
             if not ok:
                 failed.append(f"build {label} ({log_path})")
             # longest time-out first, so the long runs start early
@@ -570,7 +581,8 @@ def build_and_run(args, runs, builds, failed, data_files, cost):
             cost[block]["end"] = time.time() - start
             known = not ok and run.get("known") == "1"
             state = "PASS" if ok else "FAIL (known issue)" if known else "FAIL"
-            print(f"{state:20s} {run['name']:36s} {seconds:7.1f} s{note}  {log_path}", flush=True)
+            print(f"{state:20s} {run['name']:36s} {seconds:7.1f} s {cpu:7.1f} s CPU{note}  "
+                  f"{log_path}", flush=True)
             if ok:
                 passed += 1
                 data_files.append((run["block"], data))
@@ -609,8 +621,8 @@ def report_block(block, inputs, rules, reasons, args, whole_list, top_runs, fail
         for count, name, first, last in uncovered_ranges(own_lines, own_branches):
             handle.write(f"{name}:{first}-{last}  {count} lines\n")
 
-    # Functional bins are reported, each hit or not, and not gated, because a run of a few
-    # tests leaves most of them unhit. Missing or unparsed data fails.
+    # Bins are gated only when every run of the block ran, because a run of a few tests
+    # leaves most of them unhit. Missing or unparsed data always fails.
     bins_hit, bins_total, properties_hit, properties, unexplained = report_bins(
         covers, reasons, os.path.join(folder, "cover_points.txt"), problems, whole_list,
         top_runs, block)
@@ -673,7 +685,8 @@ def main():
         key = (run["top"], tuple(files), tuple(sources), tuple(sorted(params)))
         if not args.all and run["group"] == "top" and key[3] not in TOP_SETS:
             continue
-        if not args.all and run["block"] is BLOCKS[1] and (key[0], key[3]) not in AOA_SETS:
+        if (not args.all and run["block"] is BLOCKS[1] and (key[0], key[3]) not in AOA_SETS
+                and run["name"] not in AOA_CELL_RUNS):
             continue
         selected.append(run)
         digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
@@ -699,6 +712,7 @@ def main():
         print("coverage: FAIL, no run produced coverage data")
         return 1
     whole_list = not args.only and not args.group and not args.block
+    whole_block = not args.only and not args.group
     verdicts = []
     low = False
     for block in BLOCKS:
@@ -710,8 +724,8 @@ def main():
             failed.append(f"{block.title}: no run produced coverage data")
             continue
         top_runs = any(run["group"] in ("top", "aoa") for run in mine)
-        verdict, under = report_block(block, inputs, rules, reasons, args, whole_list, top_runs,
-                                      failed)
+        verdict, under = report_block(block, inputs, rules, reasons, args, whole_block,
+                                      top_runs, failed)
         verdicts.append(verdict)
         low = low or under
     measured = [block for block in BLOCKS if any(run["block"] is block for run in runs)]
