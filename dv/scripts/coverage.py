@@ -163,6 +163,7 @@ def build_one(key, folder, build_jobs):
         log.write(" ".join(command) + "\n")
         log.flush()
         code, cpu, _ = run_measured(command, log)
+        log.write(f"CPU time {cpu:.1f} s\n")
     return code == 0, time.time() - start, cpu, log_path
 
 
@@ -180,6 +181,7 @@ def run_one(run, folder, build_folder):
         log.write(" ".join(command) + "\n")
         log.flush()
         code, cpu, expired = run_measured(command, log, int(run["timeout"]))
+        log.write(f"\nCPU time {cpu:.1f} s\n")
     note = " (wall-clock time-out)" if expired else ""
     with open(log_path, errors="replace") as log:
         text = log.read()
@@ -322,6 +324,80 @@ def filter_points(inputs, output, rules, problems, block):
     return covers
 
 
+def hit_points(path, rules, block):
+    """RTL points and bins that one run's data file counts at least once, keyed as in the
+    merge."""
+    points = set()
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = POINT.match(line.rstrip("\n"))
+            if not match or match.group(2) == "0":
+                continue
+            fields = dict(FIELD.findall(match.group(1)))
+            kind = fields.get("t")
+            name = fields.get("f", "")
+            if kind == "covergroup" and name == block.cover_model and "h" in fields:
+                points.add(bin_label(fields, block))
+            elif kind == "user" and block.owns(bin_label(fields, block)):
+                points.add(bin_label(fields, block))
+            elif kind in ("line", "branch") and in_scope(name) and block.counted(name):
+                number = int(fields.get("l", "0"))
+                if any(rule["file"] == name and rule["low"] <= number <= rule["high"]
+                       for rule in rules):
+                    continue
+                fields.pop("h", None)
+                fields["page"] = fields.get("page", "").split("__")[0]
+                points.add("".join(f"\x01{k}\x02{v}" for k, v in fields.items()))
+    return points
+
+
+def logged_cpu(path):
+    """The CPU seconds that a build or run log ends with, or zero."""
+    if os.path.exists(path):
+        with open(path, errors="replace") as handle:
+            found = re.findall(r"^CPU time ([\d.]+) s$", handle.read(), re.M)
+        if found:
+            return float(found[-1])
+    return 0.0
+
+
+def report_gain(runs, builds, args, rules):
+    """For each build, the points of its block that no other build reaches, and then the
+    builds that can go together, largest first, without losing a point."""
+    for block in BLOCKS:
+        reached = {}
+        spent = {}
+        for key, label in builds.items():
+            mine = [run for run in runs if run.get("key") == key and run["block"] is block]
+            if not mine:
+                continue
+            points = set()
+            for run in mine:
+                data = os.path.join(args.build, "runs", run["name"], "coverage.dat")
+                if os.path.exists(data):
+                    points |= hit_points(data, rules, block)
+            reached[label] = (points, " ".join(key[3]) or "default", len(mine))
+            logs = [os.path.join(args.build, "builds", label, "build.log")]
+            logs += [os.path.join(args.build, "runs", run["name"], "sim.log") for run in mine]
+            spent[label] = sum(logged_cpu(path) for path in logs)
+        if not reached:
+            continue
+        print(f"\n{block.title}: points that only one build reaches")
+        for label, (points, params, count) in sorted(reached.items()):
+            others = set().union(*(p for name, (p, _, _) in reached.items() if name != label))
+            print(f"  {label:24s} {len(points - others):6d} of {len(points):6d}  "
+                  f"{spent[label] / 60:6.1f} CPU-min  {count} runs  {params}")
+        kept = dict((label, value[0]) for label, value in reached.items())
+        whole = set().union(*kept.values())
+        dropped = []
+        for label in sorted(kept, key=lambda name: -spent[name]):
+            rest = set().union(*(p for name, p in kept.items() if name != label))
+            if rest == whole:
+                dropped.append(label)
+                del kept[label]
+        print(f"  can go together without losing a point: {' '.join(dropped) or 'none'}")
+
+
 def read_info(path, problems):
     """Per file: line number to hit count, and branch hit counts."""
     lines = defaultdict(dict)
@@ -376,9 +452,18 @@ def expected_properties(block):
     return count
 
 
+def reason_key(label):
+    """A cover property's reason is kept under its file and name, without the line, so that
+    it survives edits of the checker."""
+    if ":" not in label:
+        return label
+    name, _, rest = label.partition(":")
+    return f"{name}:{rest.split()[-1]}"
+
+
 def read_reasons(path):
-    """Reasons for bins that no run hits: a bin label, or a cover property's file:line and
-    name, then the reason."""
+    """Reasons for bins that no run hits: a bin label, or a cover property's file:name, then
+    the reason."""
     reasons = {}
     if not os.path.exists(path):
         return reasons
@@ -388,10 +473,6 @@ def read_reasons(path):
             if not line:
                 continue
             label, _, reason = line.partition(" ")
-            if ":" in label:
-                # a cover property is named by its file, line and name
-                name, _, reason = reason.strip().partition(" ")
-                label = f"{label} {name}"
             if not reason.strip():
                 sys.exit(f"{path}:{number}: an unhit bin needs a reason")
             reasons[label] = reason.strip()
@@ -434,16 +515,17 @@ def report_bins(covers, reasons, report, problems, whole_list, top_runs, block):
     if missed:
         print(f"\nbins never hit ({len(missed)}):")
     for label in missed:
-        print(f"  {label}: {reasons.get(label, 'no reason recorded')}")
-    unexplained = [label for label in missed if label not in reasons]
+        print(f"  {label}: {reasons.get(reason_key(label), 'no reason recorded')}")
+    unexplained = [label for label in missed if reason_key(label) not in reasons]
     if whole_list:
         problems += [f"{label}: never hit and no reason in the list" for label in unexplained]
+        counts = {reason_key(label): count for label, count in covers.items()}
         for label in sorted(reasons):
             if not block.owns(label):
                 continue
-            if label in covers and covers[label]:
+            if counts.get(label):
                 print(f"note: {label} is listed as never hit but was hit")
-            elif label not in covers:
+            elif label not in counts:
                 print(f"note: {label} is listed as never hit but is not in the data")
     bins_hit = sum(1 for label in bins if covers[label])
     return bins_hit, len(bins), hit, len(properties), unexplained
@@ -660,6 +742,8 @@ def main():
                         help="merge the data that the last runs left, without building or running")
     parser.add_argument("--min", type=float, default=90.0,
                         help="lowest passing line and branch percentage")
+    parser.add_argument("--gain", action="store_true",
+                        help="with --report-only, show what each build adds that no other does")
     args = parser.parse_args()
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
@@ -699,6 +783,9 @@ def main():
     passed = 0
     cost = {block.name: {"build": 0.0, "run": 0.0, "end": 0.0} for block in BLOCKS}
     begin = time.time()
+    if args.gain:
+        report_gain(runs, builds, args, rules)
+        return 0
     if args.report_only:
         for run in runs:
             data = os.path.join(args.build, "runs", run["name"], "coverage.dat")
