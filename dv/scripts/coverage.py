@@ -26,15 +26,26 @@ VERILATOR_FLAGS = [
     # The runs are short, so a light optimization level saves more in the build than it costs.
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
-# Top-level parameter sets built unless --all is given: the default, two of the
-# builds that lint sweeps, and the two that most tests use. Each top-level build takes minutes, and the other sets
-# added no covered point when every run was measured.
+# Top-level parameter sets of the baseband built unless --all is given: the shipped default,
+# the set that most tests use, and the one set that lint sweeps whose runs reach points the
+# others do not. --gain on a run of every set showed that the other sets add none.
 TOP_SETS = [
     (),
     ("-GACC_WIDTH=16", "-GCTRL_COUNT=1", "-GFFT_N=256"),
-    ("-GACC_WIDTH=18", "-GCTRL_COUNT=4", "-GFFT_N=512"),
     ("-GFFT_N=256",),
-    ("-GCTRL_COUNT=2", "-GFFT_N=256"),
+]
+# Baseband unit runs made unless --all is given. The top-level runs reach every line,
+# branch and cover property of the other unit runs.
+SFU_UNIT_RUNS = [
+    "fe_unit",
+    "fe_unit_random",
+    "fft_unit_256_w16",
+    "fft_overdrive_1024",
+    "rngtrk_unit_1",
+    "host_unit_n256",
+    "acq_n256_saturate",
+    "fpd_interp_unit_n256",
+    "tsu_unit_1024",
 ]
 # Builds of the angle-of-arrival block made unless --all is given, by top and parameter set:
 # the two top-level builds that most tests use, the default build, the one build with three
@@ -361,11 +372,29 @@ def logged_cpu(path):
     return 0.0
 
 
+def drop_greedily(items, spent):
+    """Names that can all go, the costliest first, while every point stays reached by some
+    item that is kept."""
+    holders = defaultdict(int)
+    for points in items.values():
+        for point in points:
+            holders[point] += 1
+    dropped = []
+    for name in sorted(items, key=lambda item: -spent[item]):
+        if all(holders[point] > 1 for point in items[name]):
+            dropped.append(name)
+            for point in items[name]:
+                holders[point] -= 1
+    return dropped
+
+
 def report_gain(runs, builds, args, rules):
-    """For each build, the points of its block that no other build reaches, and then the
-    builds that can go together, largest first, without losing a point."""
+    """For each build, the points of its block that no other build reaches. Then the builds
+    that can go together without losing a point, and after them the runs of the builds that
+    are kept, the costliest first in both."""
     for block in BLOCKS:
         reached = {}
+        by_run = {}
         spent = {}
         for key, label in builds.items():
             mine = [run for run in runs if run.get("key") == key and run["block"] is block]
@@ -374,12 +403,14 @@ def report_gain(runs, builds, args, rules):
             points = set()
             for run in mine:
                 data = os.path.join(args.build, "runs", run["name"], "coverage.dat")
-                if os.path.exists(data):
-                    points |= hit_points(data, rules, block)
+                found = hit_points(data, rules, block) if os.path.exists(data) else set()
+                by_run[run["name"]] = (label, found)
+                spent[run["name"]] = logged_cpu(
+                    os.path.join(args.build, "runs", run["name"], "sim.log"))
+                points |= found
             reached[label] = (points, " ".join(key[3]) or "default", len(mine))
-            logs = [os.path.join(args.build, "builds", label, "build.log")]
-            logs += [os.path.join(args.build, "runs", run["name"], "sim.log") for run in mine]
-            spent[label] = sum(logged_cpu(path) for path in logs)
+            spent[label] = logged_cpu(os.path.join(args.build, "builds", label, "build.log"))
+            spent[label] += sum(spent[run["name"]] for run in mine)
         if not reached:
             continue
         print(f"\n{block.title}: points that only one build reaches")
@@ -387,15 +418,14 @@ def report_gain(runs, builds, args, rules):
             others = set().union(*(p for name, (p, _, _) in reached.items() if name != label))
             print(f"  {label:24s} {len(points - others):6d} of {len(points):6d}  "
                   f"{spent[label] / 60:6.1f} CPU-min  {count} runs  {params}")
-        kept = dict((label, value[0]) for label, value in reached.items())
-        whole = set().union(*kept.values())
-        dropped = []
-        for label in sorted(kept, key=lambda name: -spent[name]):
-            rest = set().union(*(p for name, p in kept.items() if name != label))
-            if rest == whole:
-                dropped.append(label)
-                del kept[label]
-        print(f"  can go together without losing a point: {' '.join(dropped) or 'none'}")
+        dropped = drop_greedily({label: value[0] for label, value in reached.items()}, spent)
+        saved = sum(spent[label] for label in dropped) / 60
+        print(f"  builds that can go together ({saved:.1f} CPU-min): {' '.join(dropped) or 'none'}")
+        kept_runs = {name: points for name, (label, points) in by_run.items()
+                     if label not in dropped}
+        gone = drop_greedily(kept_runs, spent)
+        saved = sum(spent[name] for name in gone) / 60
+        print(f"  then runs that can go together ({saved:.1f} CPU-min): {' '.join(gone) or 'none'}")
 
 
 def read_info(path, problems):
@@ -768,6 +798,9 @@ def main():
         files, sources, params, plusargs = split_words(run["words"])
         key = (run["top"], tuple(files), tuple(sources), tuple(sorted(params)))
         if not args.all and run["group"] == "top" and key[3] not in TOP_SETS:
+            continue
+        if (not args.all and run["group"] == "unit" and run["block"] is BLOCKS[0]
+                and run["name"] not in SFU_UNIT_RUNS):
             continue
         if (not args.all and run["block"] is BLOCKS[1] and (key[0], key[3]) not in AOA_SETS
                 and run["name"] not in AOA_CELL_RUNS):
