@@ -54,14 +54,59 @@ start from zero here. Verilator's random start cannot be limited to one
 module, and it would also scramble the benches' own 2-state variables,
 which the language starts at zero.
 
-A top-level build takes two minutes or more, so by default only five
-top-level parameter sets are built. These are the three sets that
-lint sweeps (the default, ``FFT_N=256 CTRL_COUNT=1 ACC_WIDTH=16`` and
-``FFT_N=512 CTRL_COUNT=4 ACC_WIDTH=18``) and the two that most tests use
-(``FFT_N=256`` and ``FFT_N=256 CTRL_COUNT=2``). When every run of the list
-was measured, the runs of the other sets added no covered point. The
-option ``--all`` builds every set and runs the whole list, which took 17
-minutes on 8 cores. Every unit run is always included.
+Builds and CPU time
+-------------------
+
+Every parameter set of a bench is a build of its own, and the C++
+compilation of the builds takes most of the step. A top-level build of the
+baseband costs about 3 CPU-minutes, one of the angle-of-arrival block about
+2, and a unit bench about 1. So by default the script builds only the sets
+that reach a point no other set reaches, and ``--all`` builds every set of
+the list. We chose the sets with ``--report-only --gain`` on the data of a
+whole ``make coverage`` run.
+
+For the baseband these are three top-level sets (the shipped default,
+``FFT_N=256``, which most tests use, and ``FFT_N=256 CTRL_COUNT=1
+ACC_WIDTH=16``) and nine unit runs (``SFU_UNIT_RUNS``). The other 27 unit
+builds and the top-level sets ``FFT_N=256 CTRL_COUNT=2`` and ``FFT_N=512
+CTRL_COUNT=4 ACC_WIDTH=18`` reached no line, branch, bin or cover property
+that these do not. Merging only the kept runs gave the same figures to the
+point (4,194 of 4,205 lines, 1,271 of 1,275 branches, 493 bins and 16 cover
+properties), and the cut saves 43.3 of the baseband's 81.8 CPU-minutes.
+The sets of the angle-of-arrival block are listed in its own section
+below. Each of its 14 builds reaches points that no other build reaches.
+
+The measured run was ``make coverage JOBS=2`` before the baseband cut,
+with 55 builds and 131 runs. Its figures are below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 15 15
+
+   * - Block
+     - Builds (CPU-min)
+     - Runs (CPU-min)
+     - Total (CPU-min)
+   * - Baseband, as measured
+     - 51.0
+     - 30.8
+     - 81.8
+   * - Baseband, kept sets only
+     - 16.4
+     - 22.1
+     - 38.5
+   * - Angle-of-arrival block
+     - 25.6
+     - 8.0
+     - 33.6
+
+The whole step took 115.5 CPU-minutes and 92.8 minutes of wall time on
+two jobs, on a machine that other jobs kept busy (load average 5 to 23 on
+8 cores), so the builds, which run one after another on one compiler job,
+took 92 of those minutes. With the cut the step comes to about 72
+CPU-minutes, counted from the CPU time of each kept build and run, which
+is still above the 45 CPU-minutes that the CI allows it. The five builds
+for the cells of ``aoa.cg_build.x_n_w`` cost 11.0 CPU-minutes of that.
 
 Functional coverage
 -------------------
@@ -77,12 +122,17 @@ as in ``aoa.cg_table.cp_span.at_hi``, because both testbenches have a
 The console then shows the bins hit in each covergroup and every bin that
 no run hit, with the reason given for it in
 ``dv/coverage/unhit_bins.txt``. A reason is a line with the bin's name and
-the reason after it. The covergroups print their own percentages at the
+the reason after it. A cover property is named there by its file and name
+(``rtl/aoa/sfu_aoa_angle_checker.sv:c_cal_waits``), without the line, so
+that the entry survives edits of the checker. The covergroups print their own percentages at the
 end of a run as well, but Verilator returns zero from ``get_coverage()``,
 so those lines are not used.
 
-The bins are reported and not gated, because a run of a few tests leaves
-most of them unhit. The data itself is gated, and the script fails when:
+When every run of a block ran (``make coverage`` or ``make
+coverage-aoa``), each of its bins and cover properties must be hit or have
+a reason in the list, and the script fails otherwise. A run of a few tests
+(``--only`` or ``--group``) leaves most bins unhit, so there the bins are
+only reported. The data itself is always gated, and the script fails when:
 
 * a line of a run's data file or of the merged LCOV file does not parse,
 * the merged data has no line or no branch figure,
@@ -90,8 +140,8 @@ most of them unhit. The data itself is gated, and the script fails when:
   ``dv/aoa/tb/sfu_aoa_coverage.svh``) has no bins in the data although
   that block's top-level runs were merged,
 * the data holds fewer cover properties than the block's checkers
-  (``rtl/sfu_checkers.f`` or ``rtl/aoa/checkers.f``) declare, when the
-  whole list ran.
+  (``rtl/sfu_checkers.f`` or ``rtl/aoa/checkers.f``) declare, when every
+  run of the block ran.
 
 A bin listed with a reason that a run then hits is reported, so that the
 list can be kept short.
@@ -115,13 +165,16 @@ The script writes into ``build/coverage``:
 The angle-of-arrival block's files have the same names in
 ``build/coverage/aoa``. At the end the script prints the CPU time of each
 block's builds and runs, its own and that of every process it started, and
-the wall time.
+the wall time. Each build and run log ends with its own CPU time.
 
 ``--report-only`` merges the data of the last runs again without building,
 which is useful after a change of the exclusions or of the reasons for
 unhit bins. ``--only NAME`` selects single runs, as in the regression
 script, and ``--block aoa`` (``make coverage-aoa``) or ``--block sfu``
-selects the runs of one block.
+selects the runs of one block. ``--report-only --gain`` lists, for each
+build of the last runs, its CPU time and the lines, branches and bins that
+only its runs reach, and then the builds that could all be left out
+without losing a point. We use it to choose the builds below.
 
 Exclusions
 ----------
@@ -163,8 +216,8 @@ matches no coverage point is reported so that it can be removed.
 Figures
 -------
 
-The baseband's figures below were measured by ``make coverage`` within
-``make check`` on 8 cores, with the exclusions above. Each cell gives the
+The baseband's figures below were measured by ``make coverage`` on two
+jobs, with the exclusions above. Each cell gives the
 covered count over the total.
 
 .. list-table::
@@ -184,7 +237,7 @@ covered count over the total.
      - 534 / 535 (99.8 %)
      - 70 / 70 (100 %)
    * - fft
-     - 776 / 776 (100 %)
+     - 778 / 778 (100 %)
      - 172 / 172 (100 %)
    * - fpd
      - 608 / 608 (100 %)
@@ -196,7 +249,7 @@ covered count over the total.
      - 143 / 143 (100 %)
      - 73 / 73 (100 %)
    * - trk
-     - 357 / 357 (100 %)
+     - 356 / 356 (100 %)
      - 188 / 188 (100 %)
    * - tsu
      - 301 / 303 (99.3 %)
@@ -205,7 +258,7 @@ covered count over the total.
      - 2 / 2 (100 %)
      - 4 / 4 (100 %)
    * - Total
-     - 4,193 / 4,204 (99.7 %)
+     - 4,194 / 4,205 (99.7 %)
      - 1,271 / 1,275 (99.7 %)
 
 Every one of the 493 covergroup bins and of the 16 cover properties of the
@@ -280,13 +333,10 @@ The places that no test reaches yet are these, largest first:
 * ``sfu_fpd``, the wait in ``FPD_WINDOW`` while the interpolation core
   finishes a run cut short by a receive reset.
 
-The measured run took 17 minutes of wall time on two cores of a machine
-that other jobs kept busy (load average 10 to 25 on 8 cores). The builds
-took 1,012 s of wall time one after another, each on three compiler jobs,
-and the runs 969 s, two at a time. The runs added with the functional
-cover points take 93 s of that. Before they were added, the script took 9
-minutes on 8 cores, most of it the C++ compilation, and a machine with
-fewer cores takes proportionally longer.
+One baseband run failed in the measurement. ``random_default`` reached
+its wall-clock limit of 1,200 s at item 49 of 80, after 614 CPU-seconds,
+because the busy machine gave it only half a core. Its points are all
+reached by other runs, so the figures above do not depend on it.
 
 Angle-of-arrival block
 ----------------------
@@ -298,7 +348,13 @@ other sets added no covered line or branch to the nine below. (The three
 sets of the marker unit bench came later and were measured on their own,
 with the same result.) So ``make coverage`` builds only these sets
 (``AOA_SETS`` in ``dv/scripts/coverage.py``) and runs every run of the list
-that uses them.
+that uses them. Five more builds serve only the cells of the N × W cross of
+``aoa.cg_build``, which a bench samples once at its start, so each of them
+runs only ``aoa_regs``, the shortest test (``AOA_CELL_RUNS``). The runs
+``aoa_regs_n256_w32``, ``aoa_regs_n512_w16`` and ``aoa_regs_n1024_w16``
+were added to the list for this, and the other two cells reuse
+``aoa_regs_n512_w32_random_init`` and ``aoa_regs_n1024_w64_d32``. The
+regression's simulator runs the three new runs in about 2 s each.
 
 .. list-table::
    :header-rows: 1
@@ -335,15 +391,18 @@ that uses them.
    * - ``tb_aoa_cal``
      - N = 256, W = 16
      - An abort with no sequence running, and K = 0.
+   * - ``tb_aoa``
+     - N = 256, W = 32; N = 512, W = 16; N = 512, W = 32; N = 1,024,
+       W = 16; N = 1,024, W = 64 with FIFO_DEPTH = 32
+     - The other cells of ``aoa.cg_build.x_n_w``, one ``aoa_regs`` run
+       each (``AOA_CELL_RUNS``).
 
-These were measured with ``python3 dv/scripts/coverage.py --block aoa
---jobs 1``, which runs one build and one run at a time. It took 22.2
-CPU-minutes (13.9 in the builds and 8.3 in the runs) and 14.2 minutes of
-wall time on a machine that other jobs kept busy (load average about 14 on
-8 cores). Before, ``make coverage`` built every unit-bench set of the
-block and none of its top-level sets, and those unit builds alone had taken
-37 minutes with one compiler job in the full measurement. The longest run
-is ``aoa_ppm_n1024_w32`` at 2.6 CPU-minutes.
+The figures below come from the ``make coverage`` run of the previous
+section, in which the block took 33.6 CPU-minutes (25.6 in its 14 builds
+and 8.0 in its 34 runs). The five cell builds took 11.0 CPU-minutes of
+that, and their runs less than 2 CPU-seconds. The longest run is
+``aoa_ppm_n1024_w32`` at 2.4 CPU-minutes. ``make coverage-aoa`` runs the
+same builds and runs alone.
 
 .. list-table::
    :header-rows: 1
@@ -382,8 +441,9 @@ The baseband modules in the same runs came to 708 of 879 lines and 213 of
 217 branches. Most of the missed lines are the sine table, of which the
 block reads only the entries its carrier rounding can ask for.
 
-Two runs of the nine builds failed in that measurement, so the script
-reported ``FAIL`` although both figures are met without them.
+Two runs failed in that measurement, as in every measurement of the block
+so far, so the script reported ``FAIL`` although both figures are met
+without them.
 ``aoa_two_path_n1024_w32`` stops on its drift check (−335,581 against an
 ideal −343,597, bound 5,927) for a frame whose reflection is 6 dB above
 the first path, and ``aoa_random_n256_w16`` gets ``LOST_LOCK`` for a clean
@@ -391,8 +451,9 @@ line-of-sight frame of 19 symbols at −20 ppm and 20 dB. Verilator draws
 other frames than the regression's simulator from the same seed, which is
 why these runs pass in ``make test``.
 
-Of the block's 107 covergroup bins, 99 were hit, and 18 of its 19 cover
-properties. The eight bins and the property that no run hit are these.
+Of the block's 107 covergroup bins, 104 were hit, and 18 of its 19 cover
+properties. The three bins and the property that no run hit are these, and
+none of them can be hit.
 
 .. list-table::
    :header-rows: 1
@@ -402,10 +463,10 @@ properties. The eight bins and the property that no run hit are these.
      - Reason
    * - ``aoa.cg_build.x_n_w.n256_x_w64``
      - Elaboration refuses the build, which would need eight multipliers.
-   * - The other five cells of ``aoa.cg_build.x_n_w`` outside the sets above
-     - The build is made only with ``--all``.
    * - ``aoa.cg_drift.x_sign_slips.zero_x_one`` and ``zero_x_several``
      - A drift of zero leaves the residual at zero, so it never slips.
+       Verilator ignores ``binsof``, so an ``ignore_bins`` of the cross
+       could not hide these cells or the refused build.
    * - ``c_cal_waits`` of ``sfu_aoa_angle_checker``
      - The calibration asks for the CORDIC four cycles after a push, and
        the next frame cannot reach its angle that soon, because its search
