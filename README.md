@@ -173,8 +173,8 @@ accumulator) unless a size is given.
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
 | Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 128 cycles | `make test` (`predict_latency_*`) |
-| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
-| `sfu_aoa` line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 99 of 107 covergroup bins and 18 of 19 cover properties, each miss with its reason in `doc/coverage.rst` | `make coverage-aoa` |
+| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % of 4,205 lines, 99.7 % of 1,275 branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
+| `sfu_aoa` line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 104 of 107 covergroup bins and 18 of 19 cover properties, the four misses impossible with their reasons in `doc/coverage.rst` | `make coverage-aoa` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Angle block: FIFO order and drops, tap periods and sums, cross-product rings and sums, close-to-done and done-to-push times | proved at N = 256, W = 16 | FIFO (depths 2 and 4), tap periods and adder terms unbounded, adder runs to 262 cycles, cross products to 240 (two periods), angle unit to 100 (one frame) | `make formal` |
@@ -316,10 +316,14 @@ Ranging baseband:
   that case). A soft reset's receive state and a refused code write's
   guard source are binned only when the test read `STATUS` in the 64
   cycles before.
-- `make coverage` builds five of the top-level parameter sets to stay near
-  ten minutes; `python3 dv/scripts/coverage.py --all` builds every set.
-  Of the angle-of-arrival block it builds nine of 45 sets, which reach every
-  line and branch that all of them reach, in 22 CPU-minutes against 81.
+- `make coverage` builds only the parameter sets that reach a point no
+  other set reaches (three top-level sets and nine unit runs of the
+  baseband, 14 builds of the angle-of-arrival block), and
+  `python3 dv/scripts/coverage.py --all` builds every set. Even so the step
+  takes about 72 CPU-minutes, above the 45 that the CI allows it. A whole
+  run before the baseband's cut took 115.5 CPU-minutes and 92.8 minutes of
+  wall time on two jobs of a busy machine, where `random_default` reached
+  its wall-clock limit at item 49 of 80 and failed.
 
 Angle-of-arrival block:
 
@@ -361,26 +365,14 @@ Angle-of-arrival block:
   met by samples all at −512, which no usable code gives.
 - The equivalence jobs of the block run with the checker's glitch rule on
   clocks and clears off, as the baseband's do.
-- The block's line and branch coverage is not part of `make coverage`. Its
-  unit runs, built in the coverage simulator in one trial `.ci/run`,
-  reached 99.8 % of its lines (1,360 of 1,363) and all 481 branches, but
-  two acquisition runs missed their drift bound there on that simulator's
-  noise draws (the known drift issue above), and the cover property of the
-  calibration's wait for the CORDIC was never hit. The block's runs are
-  therefore left out of the measure. A trial build of the block's top-level
-  testbench in that simulator, which is not in main, reached every line and
-  branch of `rtl/aoa/`, but two of its runs failed there on other noise
-  draws than the default simulator's. `aoa_two_path_n1024_w32` missed its
-  drift bound on a reflector frame (−335,581 against −343,597), and
-  `aoa_random_n256_w16` ended a clean 19-symbol frame at −20 ppm and 20 dB
-  with `LOST_LOCK`. The cause of the second is not known. It may be a
-  design fault or a test expectation.
-  `make formal` holds no proof of the block yet (the result FIFO's order,
-  the slip that moves the base by one sample, the result within its bound).
-  Its covergroups run in the simulator, where the top-level runs left 4 of 80
-  bins unhit. They belong to the refused build N = 256 with W = 64, to slips
-  at zero drift, which cannot happen, and to ψ exactly at the span's low
-  edge, which the runs never hit.
+- Two of the block's top-level runs fail in the coverage simulator, which
+  draws other frames than the regression's simulator from the same seed.
+  `aoa_two_path_n1024_w32` misses its drift bound on a reflector frame
+  (−335,581 against −343,597, bound 5,927), and `aoa_random_n256_w16` ends
+  a clean 19-symbol frame at −20 ppm and 20 dB with `LOST_LOCK`, in a run
+  where that simulator also reports unsatisfied constraints in its
+  calibration items. The cause of the second is not known. Both figures of
+  the block are met without these runs, and `make coverage` fails on them.
 - The tap-placement check of the top-level scoreboard allows the first-path
   tap to lie at most 1.5 samples before the truth. The leading-edge rule can
   take a tap just past that when E barely crosses the threshold (1.52 in
