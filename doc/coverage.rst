@@ -5,7 +5,7 @@ The simulator of the regression counts no line or branch coverage, so we
 run the same testbenches a second time in Verilator, built with
 ``--coverage-line`` and ``--coverage-user``. ``make coverage`` runs
 ``dv/scripts/coverage.py``, which reads the test list ``dv/tests.txt``,
-builds each bench once for every parameter set that its runs use, runs the
+builds each bench once for each parameter set that it keeps, runs the
 unit, top-level and ``aoa`` groups in parallel over the cores and merges the
 data with ``verilator_coverage``. The same runs also count the bins of the
 top-level covergroups and the cover properties of the checkers, which the
