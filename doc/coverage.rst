@@ -67,7 +67,7 @@ whole ``make coverage`` run.
 
 For the baseband these are three top-level sets (the shipped default,
 ``FFT_N=256``, which most tests use, and ``FFT_N=256 CTRL_COUNT=1
-ACC_WIDTH=16``) and nine unit runs (``SFU_UNIT_RUNS``). The other 27 unit
+ACC_WIDTH=16``) and nine unit runs (``SFU_UNIT_RUNS``). The other 28 unit
 builds and the top-level sets ``FFT_N=256 CTRL_COUNT=2`` and ``FFT_N=512
 CTRL_COUNT=4 ACC_WIDTH=18`` reached no line, branch, bin or cover property
 that these do not. Merging only the kept runs gave the same figures to the
@@ -100,7 +100,7 @@ with 55 builds and 131 runs. Its figures are below.
      - 8.0
      - 33.6
 
-The whole step took 115.5 CPU-minutes and 92.8 minutes of wall time on
+The whole step took 115.4 CPU-minutes and 92.8 minutes of wall time on
 two jobs, on a machine that other jobs kept busy (load average 5 to 23 on
 8 cores), so the builds, which run one after another on one compiler job,
 took 92 of those minutes. With the cut the step comes to about 72
