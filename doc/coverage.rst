@@ -103,10 +103,18 @@ with 55 builds and 131 runs. Its figures are below.
 The whole step took 115.4 CPU-minutes and 92.8 minutes of wall time on
 two jobs, on a machine that other jobs kept busy (load average 5 to 23 on
 8 cores), so the builds, which run one after another on one compiler job,
-took 92 of those minutes. With the cut the step comes to about 72
-CPU-minutes, counted from the CPU time of each kept build and run, which
-is still above the 45 CPU-minutes that the CI allows it. The five builds
-for the cells of ``aoa.cg_build.x_n_w`` cost 11.0 CPU-minutes of that.
+took 92 of those minutes. The five builds for the cells of
+``aoa.cg_build.x_n_w`` cost 11.0 CPU-minutes of that.
+
+The kept runs of the baseband were then run again on their builds
+(``--block sfu``) on a quieter machine. Its 54 other runs took 14.5
+CPU-minutes, and ``random_default`` alone had reached item 56 of its 80
+after 12.5 CPU-minutes, so it needs about 18 when it is not cut short.
+With the cut the step therefore comes to about 82 CPU-minutes (16.4 in the
+baseband's builds, about 32 in its runs and 33.6 for the angle-of-arrival
+block), which is still well above the 45 CPU-minutes that the CI allows
+it. ``random_default`` and the 14 builds of the angle-of-arrival block are
+the largest remaining parts.
 
 Functional coverage
 -------------------
