@@ -107,14 +107,13 @@ took 92 of those minutes. The five builds for the cells of
 ``aoa.cg_build.x_n_w`` cost 11.0 CPU-minutes of that.
 
 The kept runs of the baseband were then run again on their builds
-(``--block sfu``) on a quieter machine. Its 54 other runs took 14.5
-CPU-minutes, and ``random_default`` alone had reached item 56 of its 80
-after 12.5 CPU-minutes, so it needs about 18 when it is not cut short.
-With the cut the step therefore comes to about 82 CPU-minutes (16.4 in the
-baseband's builds, about 32 in its runs and 33.6 for the angle-of-arrival
-block), which is still well above the 45 CPU-minutes that the CI allows
-it. ``random_default`` and the 14 builds of the angle-of-arrival block are
-the largest remaining parts.
+(``--block sfu``) on a quieter machine. All 55 passed with the same
+figures, in 28.9 CPU-minutes and 21.5 minutes of wall time, and
+``random_default`` took 14.4 of those CPU-minutes. With the cut the step
+therefore comes to 78.9 CPU-minutes (16.4 in the baseband's builds, 28.9
+in its runs and 33.6 for the angle-of-arrival block), which is still well
+above the 45 CPU-minutes that the CI allows it. ``random_default`` and the
+14 builds of the angle-of-arrival block are the largest remaining parts.
 
 Functional coverage
 -------------------
