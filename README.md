@@ -320,8 +320,8 @@ Ranging baseband:
   other set reaches (three top-level sets and nine unit runs of the
   baseband, 14 builds of the angle-of-arrival block), and
   `python3 dv/scripts/coverage.py --all` builds every set. Even so the step
-  takes about 82 CPU-minutes, above the 45 that the CI allows it, and
-  `random_default` alone takes about 18. A whole
+  takes 78.9 CPU-minutes, above the 45 that the CI allows it, and
+  `random_default` alone takes 14.4. A whole
   run before the baseband's cut took 115.4 CPU-minutes and 92.8 minutes of
   wall time on two jobs of a busy machine, where `random_default` reached
   its wall-clock limit at item 49 of 80 and failed.
