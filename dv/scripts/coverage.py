@@ -26,15 +26,29 @@ VERILATOR_FLAGS = [
     # The runs are short, so a light optimization level saves more in the build than it costs.
     "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
-# Top-level parameter sets built unless --all is given: the default, two of the
-# builds that lint sweeps, and the two that most tests use. Each top-level build takes minutes, and the other sets
-# added no covered point when every run was measured.
+# The counters and the light optimization make a run slower here than in the regression, so
+# each run gets twice the wall-clock limit of its list line.
+TIMEOUT_FACTOR = 2
+# Top-level parameter sets of the baseband built unless --all is given: the shipped default,
+# the set that most tests use, and the one set that lint sweeps whose runs reach points the
+# others do not. --gain on a run of every set showed that the other sets add none.
 TOP_SETS = [
     (),
     ("-GACC_WIDTH=16", "-GCTRL_COUNT=1", "-GFFT_N=256"),
-    ("-GACC_WIDTH=18", "-GCTRL_COUNT=4", "-GFFT_N=512"),
     ("-GFFT_N=256",),
-    ("-GCTRL_COUNT=2", "-GFFT_N=256"),
+]
+# Baseband unit runs made unless --all is given. The top-level runs reach every line,
+# branch and cover property of the other unit runs.
+SFU_UNIT_RUNS = [
+    "fe_unit",
+    "fe_unit_random",
+    "fft_unit_256_w16",
+    "fft_overdrive_1024",
+    "rngtrk_unit_1",
+    "host_unit_n256",
+    "acq_n256_saturate",
+    "fpd_interp_unit_n256",
+    "tsu_unit_1024",
 ]
 # Builds of the angle-of-arrival block made unless --all is given, by top and parameter set:
 # the two top-level builds that most tests use, the default build, the one build with three
@@ -50,6 +64,16 @@ AOA_SETS = [
     ("tb_aoa_xprod", ("-GFFT_N=1024", "-GWINDOW=16")),
     ("tb_aoa_angle", ("-GFFT_N=256", "-GWINDOW=16")),
     ("tb_aoa_cal", ("-GFFT_N=256", "-GWINDOW=16")),
+]
+# Runs whose builds are made only for a cell of the N x W cross of cg_build, which a build
+# samples once at the start. Each is the register test, the shortest run of its build, and
+# the other runs of these builds are left out because they added no line or branch.
+AOA_CELL_RUNS = [
+    "aoa_regs_n256_w32",
+    "aoa_regs_n512_w16",
+    "aoa_regs_n512_w32_random_init",
+    "aoa_regs_n1024_w16",
+    "aoa_regs_n1024_w64_d32",
 ]
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 POINT = re.compile(r"^C '(\x01[^']*)' (\d+)$")
@@ -153,6 +177,7 @@ def build_one(key, folder, build_jobs):
         log.write(" ".join(command) + "\n")
         log.flush()
         code, cpu, _ = run_measured(command, log)
+        log.write(f"CPU time {cpu:.1f} s\n")
     return code == 0, time.time() - start, cpu, log_path
 
 
@@ -169,7 +194,8 @@ def run_one(run, folder, build_folder):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        code, cpu, expired = run_measured(command, log, int(run["timeout"]))
+        code, cpu, expired = run_measured(command, log, TIMEOUT_FACTOR * int(run["timeout"]))
+        log.write(f"\nCPU time {cpu:.1f} s\n")
     note = " (wall-clock time-out)" if expired else ""
     with open(log_path, errors="replace") as log:
         text = log.read()
@@ -312,6 +338,99 @@ def filter_points(inputs, output, rules, problems, block):
     return covers
 
 
+def hit_points(path, rules, block):
+    """RTL points and bins that one run's data file counts at least once, keyed as in the
+    merge."""
+    points = set()
+    with open(path, errors="replace") as handle:
+        for line in handle:
+            match = POINT.match(line.rstrip("\n"))
+            if not match or match.group(2) == "0":
+                continue
+            fields = dict(FIELD.findall(match.group(1)))
+            kind = fields.get("t")
+            name = fields.get("f", "")
+            if kind == "covergroup" and name == block.cover_model and "h" in fields:
+                points.add(bin_label(fields, block))
+            elif kind == "user" and block.owns(bin_label(fields, block)):
+                points.add(bin_label(fields, block))
+            elif kind in ("line", "branch") and in_scope(name) and block.counted(name):
+                number = int(fields.get("l", "0"))
+                if any(rule["file"] == name and rule["low"] <= number <= rule["high"]
+                       for rule in rules):
+                    continue
+                fields.pop("h", None)
+                fields["page"] = fields.get("page", "").split("__")[0]
+                points.add("".join(f"\x01{k}\x02{v}" for k, v in fields.items()))
+    return points
+
+
+def logged_cpu(path):
+    """The CPU seconds that a build or run log ends with, or zero."""
+    if os.path.exists(path):
+        with open(path, errors="replace") as handle:
+            found = re.findall(r"^CPU time ([\d.]+) s$", handle.read(), re.M)
+        if found:
+            return float(found[-1])
+    return 0.0
+
+
+def drop_greedily(items, spent):
+    """Names that can all go, the costliest first, while every point stays reached by some
+    item that is kept."""
+    holders = defaultdict(int)
+    for points in items.values():
+        for point in points:
+            holders[point] += 1
+    dropped = []
+    for name in sorted(items, key=lambda item: -spent[item]):
+        if all(holders[point] > 1 for point in items[name]):
+            dropped.append(name)
+            for point in items[name]:
+                holders[point] -= 1
+    return dropped
+
+
+def report_gain(runs, builds, args, rules):
+    """For each build, the points of its block that no other build reaches. Then the builds
+    that can go together without losing a point, and after them the runs of the builds that
+    are kept, the costliest first in both."""
+    for block in BLOCKS:
+        reached = {}
+        by_run = {}
+        spent = {}
+        for key, label in builds.items():
+            mine = [run for run in runs if run.get("key") == key and run["block"] is block]
+            if not mine:
+                continue
+            points = set()
+            for run in mine:
+                data = os.path.join(args.build, "runs", run["name"], "coverage.dat")
+                found = hit_points(data, rules, block) if os.path.exists(data) else set()
+                by_run[run["name"]] = (label, found)
+                spent[run["name"]] = logged_cpu(
+                    os.path.join(args.build, "runs", run["name"], "sim.log"))
+                points |= found
+            reached[label] = (points, " ".join(key[3]) or "default", len(mine))
+            spent[label] = logged_cpu(os.path.join(args.build, "builds", label, "build.log"))
+            spent[label] += sum(spent[run["name"]] for run in mine)
+        if not reached:
+            continue
+        print(f"\n{block.title}: points that only one build reaches")
+        for label, (points, params, count) in sorted(reached.items()):
+            others = set().union(*(p for name, (p, _, _) in reached.items() if name != label))
+            print(f"  {label:24s} {len(points - others):6d} of {len(points):6d}  "
+                  f"{spent[label] / 60:6.1f} CPU-min  {count} runs  {params}")
+        dropped = drop_greedily({label: value[0] for label, value in reached.items()}, spent)
+        saved = sum(spent[label] for label in dropped) / 60
+        print(f"  builds that can go together ({saved:.1f} CPU-min): {' '.join(dropped) or 'none'}")
+        kept_runs = {name: points for name, (label, points) in by_run.items()
+                     if label not in dropped}
+        gone = drop_greedily(kept_runs, spent)
+        saved = sum(spent[name] for name in gone) / 60
+        print(f"  then runs that can go together ({saved:.1f} CPU-min): {' '.join(gone) or 'none'}")
+
+
 def read_info(path, problems):
     """Per file: line number to hit count, and branch hit counts."""
     lines = defaultdict(dict)
@@ -366,9 +485,18 @@ def expected_properties(block):
     return count
 
 
+def reason_key(label):
+    """A cover property's reason is kept under its file and name, without the line, so that
+    it survives edits of the checker."""
+    if ":" not in label:
+        return label
+    name, _, rest = label.partition(":")
+    return f"{name}:{rest.split()[-1]}"
+
+
 def read_reasons(path):
-    """Reasons for bins that no run hits: a bin label, or a cover property's file:line and
-    name, then the reason."""
+    """Reasons for bins that no run hits: a bin label, or a cover property's file:name, then
+    the reason."""
     reasons = {}
     if not os.path.exists(path):
         return reasons
@@ -378,10 +506,6 @@ def read_reasons(path):
             if not line:
                 continue
             label, _, reason = line.partition(" ")
-            if ":" in label:
-                # a cover property is named by its file, line and name
-                name, _, reason = reason.strip().partition(" ")
-                label = f"{label} {name}"
             if not reason.strip():
                 sys.exit(f"{path}:{number}: an unhit bin needs a reason")
             reasons[label] = reason.strip()
@@ -424,15 +548,17 @@ def report_bins(covers, reasons, report, problems, whole_list, top_runs, block):
     if missed:
         print(f"\nbins never hit ({len(missed)}):")
     for label in missed:
-        print(f"  {label}: {reasons.get(label, 'no reason recorded')}")
-    unexplained = [label for label in missed if label not in reasons]
+        print(f"  {label}: {reasons.get(reason_key(label), 'no reason recorded')}")
+    unexplained = [label for label in missed if reason_key(label) not in reasons]
     if whole_list:
+        problems += [f"{label}: never hit and no reason in the list" for label in unexplained]
+        counts = {reason_key(label): count for label, count in covers.items()}
         for label in sorted(reasons):
             if not block.owns(label):
                 continue
-            if label in covers and covers[label]:
+            if counts.get(label):
                 print(f"note: {label} is listed as never hit but was hit")
-            elif label not in covers:
+            elif label not in counts:
                 print(f"note: {label} is listed as never hit but is not in the data")
     bins_hit = sum(1 for label in bins if covers[label])
     return bins_hit, len(bins), hit, len(properties), unexplained
@@ -547,8 +673,8 @@ def build_and_run(args, runs, builds, failed, data_files, cost):
             block = owner[key].name
             cost[block]["build"] += cpu
             cost[block]["end"] = time.time() - start
-            print(f"{'BUILT' if ok else 'BUILD FAIL':20s} {label:36s} {seconds:7.1f} s  "
-                  f"{' '.join(key[3])}", flush=True)
+            print(f"{'BUILT' if ok else 'BUILD FAIL':20s} {label:36s} {seconds:7.1f} s "
+                  f"{cpu:7.1f} s CPU  {' '.join(key[3])}", flush=True)
             if not ok:
                 failed.append(f"build {label} ({log_path})")
             # longest time-out first, so the long runs start early
@@ -570,7 +696,8 @@ def build_and_run(args, runs, builds, failed, data_files, cost):
             cost[block]["end"] = time.time() - start
             known = not ok and run.get("known") == "1"
             state = "PASS" if ok else "FAIL (known issue)" if known else "FAIL"
-            print(f"{state:20s} {run['name']:36s} {seconds:7.1f} s{note}  {log_path}", flush=True)
+            print(f"{state:20s} {run['name']:36s} {seconds:7.1f} s {cpu:7.1f} s CPU{note}  "
+                  f"{log_path}", flush=True)
             if ok:
                 passed += 1
                 data_files.append((run["block"], data))
@@ -609,8 +736,8 @@ def report_block(block, inputs, rules, reasons, args, whole_list, top_runs, fail
         for count, name, first, last in uncovered_ranges(own_lines, own_branches):
             handle.write(f"{name}:{first}-{last}  {count} lines\n")
 
-    # Functional bins are reported, each hit or not, and not gated, because a run of a few
-    # tests leaves most of them unhit. Missing or unparsed data fails.
+    # Bins are gated only when every run of the block ran, because a run of a few tests
+    # leaves most of them unhit. Missing or unparsed data always fails.
     bins_hit, bins_total, properties_hit, properties, unexplained = report_bins(
         covers, reasons, os.path.join(folder, "cover_points.txt"), problems, whole_list,
         top_runs, block)
@@ -648,6 +775,8 @@ def main():
                         help="merge the data that the last runs left, without building or running")
     parser.add_argument("--min", type=float, default=90.0,
                         help="lowest passing line and branch percentage")
+    parser.add_argument("--gain", action="store_true",
+                        help="with --report-only, show what each build adds that no other does")
     args = parser.parse_args()
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
 
@@ -673,7 +802,11 @@ def main():
         key = (run["top"], tuple(files), tuple(sources), tuple(sorted(params)))
         if not args.all and run["group"] == "top" and key[3] not in TOP_SETS:
             continue
-        if not args.all and run["block"] is BLOCKS[1] and (key[0], key[3]) not in AOA_SETS:
+        if (not args.all and run["group"] == "unit" and run["block"] is BLOCKS[0]
+                and run["name"] not in SFU_UNIT_RUNS):
+            continue
+        if (not args.all and run["block"] is BLOCKS[1] and (key[0], key[3]) not in AOA_SETS
+                and run["name"] not in AOA_CELL_RUNS):
             continue
         selected.append(run)
         digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
@@ -686,6 +819,9 @@ def main():
     passed = 0
     cost = {block.name: {"build": 0.0, "run": 0.0, "end": 0.0} for block in BLOCKS}
     begin = time.time()
+    if args.gain:
+        report_gain(runs, builds, args, rules)
+        return 0
     if args.report_only:
         for run in runs:
             data = os.path.join(args.build, "runs", run["name"], "coverage.dat")
@@ -699,6 +835,7 @@ def main():
         print("coverage: FAIL, no run produced coverage data")
         return 1
     whole_list = not args.only and not args.group and not args.block
+    whole_block = not args.only and not args.group
     verdicts = []
     low = False
     for block in BLOCKS:
@@ -710,8 +847,8 @@ def main():
             failed.append(f"{block.title}: no run produced coverage data")
             continue
         top_runs = any(run["group"] in ("top", "aoa") for run in mine)
-        verdict, under = report_block(block, inputs, rules, reasons, args, whole_list, top_runs,
-                                      failed)
+        verdict, under = report_block(block, inputs, rules, reasons, args, whole_block,
+                                      top_runs, failed)
         verdicts.append(verdict)
         low = low or under
     measured = [block for block in BLOCKS if any(run["block"] is block for run in runs)]

@@ -173,7 +173,7 @@ accumulator) unless a size is given.
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
 | Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 128 cycles | `make test` (`predict_latency_*`) |
-| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % lines, 99.7 % branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
+| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % of 4,205 lines, 99.7 % of 1,275 branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
@@ -228,7 +228,7 @@ unless a size is given.
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +447.9 ps and hold +48.2 ps, BC setup +860.9 ps and hold +15.4 ps, no unrouted net, no router DRC | `make pnr-aoa` |
 | Synthesized and routed netlists equal to the RTL, x compared as a value | proved | both proved | `make equiv-aoa`, `make pnr-aoa` |
 | Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make gl-aoa`, `make gl-aoa-reset` |
-| Line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 99 of 107 covergroup bins and 18 of 19 cover properties, each miss with its reason in `doc/coverage.rst` | `make coverage-aoa` |
+| Line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 104 of 107 covergroup bins and 18 of 19 cover properties, the four misses impossible, with their reasons in `doc/coverage.rst` | `make coverage` (`make coverage-aoa` alone) |
 | Result FIFO keeps order, delivers each kept entry once and counts every drop | proved at N = 256, W = 16 | unbounded at depths 2 and 4 | `make formal` |
 | A slip moves the window base by exactly one sample and never moves a sum | proved at N = 256, W = 16 | base step and adder terms unbounded, adder runs to 262 cycles (two periods) and unbounded from one start with `FORMAL_ALL=1`, cross-product rings to 240 cycles, sums to 240 cycles at fixed values | `make formal` |
 | Result after the marker period's close, N = 256, W = 16 | proved within a bound | 188 cycles with a path, 136 without, in three links: close 3 cycles after the last sample (unbounded), close to done 109 (to 240 cycles), done to push 79 or 27 (to 100 cycles) | `make formal` |
@@ -312,10 +312,15 @@ PNR_CAVEAT
   that case). A soft reset's receive state and a refused code write's
   guard source are binned only when the test read `STATUS` in the 64
   cycles before.
-- `make coverage` builds five of the top-level parameter sets to stay near
-  ten minutes; `python3 dv/scripts/coverage.py --all` builds every set.
-  Of the angle-of-arrival block it builds nine of 45 sets, which reach every
-  line and branch that all of them reach, in 22 CPU-minutes against 81.
+- `make coverage` builds only the parameter sets that reach a point no
+  other set reaches (three top-level sets and nine unit runs of the
+  baseband, 14 builds of the angle-of-arrival block), and
+  `python3 dv/scripts/coverage.py --all` builds every set. Even so the step
+  takes 78.9 CPU-minutes, above the 45 that the CI allows it, and
+  `random_default` alone takes 14.4. A whole
+  run before the baseband's cut took 115.4 CPU-minutes and 92.8 minutes of
+  wall time on two jobs of a busy machine, where `random_default` reached
+  its wall-clock limit at item 49 of 80 and failed.
 
 Angle-of-arrival block:
 
@@ -375,7 +380,6 @@ Angle-of-arrival block:
   met by samples all at −512, which no usable code gives.
 - The equivalence jobs of the block run with the checker's glitch rule on
   clocks and clears off, as the baseband's do.
-COVERAGE_BULLET
 - The tap-placement check of the top-level scoreboard allows the first-path
   tap to lie at most 1.5 samples before the truth. The leading-edge rule can
   take a tap just past that when E barely crosses the threshold (1.52 in
