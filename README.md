@@ -179,7 +179,7 @@ accumulator) unless a size is given.
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +182.4 ps and hold +46.2 ps, BC setup +840.4 ps and hold +8.7 ps, no unrouted net, no router DRC | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked, on the RTL before the front end's DC removal and timebase moved into modules of their own (see the known issues) | `make pnr` |
-| Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist | `make gl-exchange`, `make gl-reset` |
+| Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist of the current RTL | `make gl-exchange`, `make gl-reset` |
 
 `make synth` gives 285,445 cells, 68,879 of them registers, and
 55,775 µm², with 37 macros (36 register files for the accumulator, the FFT
@@ -266,7 +266,17 @@ lines of that run.
 
 Ranging baseband:
 
-PNR_CAVEAT
+- `make pnr` was rerun on the current RTL and meets at both corners, but
+  the proof that its routed netlist equals that RTL has not completed. The
+  last completed proof is of the layout
+  of the RTL before two changes that the angle-of-arrival block needed: the
+  front end's DC removal and timebase moved out of `sfu_fe` into
+  `sfu_fe_dc` and `sfu_fe_timebase`, and `sfu_acq_cfo` gained four outputs
+  that `sfu_acq` leaves unconnected. The new `sfu_fe` was proved equal to
+  the old one cycle for cycle (register correspondence by 4-step induction
+  with a 5-cycle base case), and `sfu_acq_cfo`'s logic is unchanged. The
+  gate-level exchange and the start from unknown values pass on the new
+  synthesized netlist.
 - Synthesis meets 2.0 ns by 97 ps by its layout estimate, short of the
   200 ps that was aimed for to leave room for layout (`make synth`), and
   the routed block closes with 182.4 ps at the slow corner (`make pnr`).
@@ -315,12 +325,13 @@ PNR_CAVEAT
 - `make coverage` builds only the parameter sets that reach a point no
   other set reaches (three top-level sets and nine unit runs of the
   baseband, 14 builds of the angle-of-arrival block), and
-  `python3 dv/scripts/coverage.py --all` builds every set. Even so the step
-  takes 78.9 CPU-minutes, above the 45 that the CI allows it, and
-  `random_default` alone takes 14.4. A whole
-  run before the baseband's cut took 115.4 CPU-minutes and 92.8 minutes of
-  wall time on two jobs of a busy machine, where `random_default` reached
-  its wall-clock limit at item 49 of 80 and failed.
+  `python3 dv/scripts/coverage.py --all` builds every set. Summed from its
+  measured parts the step takes about 79 CPU-minutes, the largest share of
+  the CI run, and `random_default` alone takes 14.4. A whole run before the
+  baseband's cut took 115.4 CPU-minutes and 92.8 minutes of wall time on
+  two jobs of a busy machine, where `random_default` reached its
+  wall-clock limit at item 49 of 80. Runs in the coverage simulator now get
+  twice the wall-clock limit of their list line.
 
 Angle-of-arrival block:
 
