@@ -13,7 +13,8 @@ Beside it stands its first companion block, `sfu_aoa`, which measures the
 direction of a controller from the carrier phase difference between two
 antennas. It is a block of its own, with its own ports, registers, result
 FIFO and file list, so a chip can carry it with the baseband or without it,
-and it reuses the baseband's modules by instantiation.
+and it reuses the baseband's modules by instantiation. The block `sfu_aoa`
+is release 1.0.
 
 ```
  ADC 2x(I,Q)x8b --> FE --> ACQ --------------------> FFT --> FPD --> TSU --> RNG --> TRK
