@@ -35,7 +35,9 @@ channel's truth for frames that the test marks:
      - Bound
    * - S
      - P − M − 3 to P − M + 1 for a preamble of P symbols, lowered by
-       1,200/N + 1 symbols for a frame that follows another without a gap
+       1,200/N + 1 symbols for a frame that follows another without a gap,
+       and after a false start by the symbols from the frame's start to that
+       push, plus one
    * - s_e
      - K − 2 to K + 3
    * - d
@@ -55,6 +57,14 @@ channel's truth for frames that the test marks:
    * - Latency
      - ``irq`` high at most 600 cycles after the cycle that holds the last
        sample of the marker symbol
+
+Detection can fire on noise, or on a sidelobe of the preamble's first
+partial symbol, at a chip phase away from the path. Lock is lost within two
+symbols and the search then finds the frame again. So the scoreboard accepts
+one ``LOST_LOCK`` entry ahead of a frame that must end without an error,
+when it is pushed before the frame's marker ends and within M + 4 symbols of
+the frame's start. That entry is checked like any other, counted as a false
+start in the run's summary and left out of the count a test waits for.
 
 The angle bound follows from the SNR and S. The leading-edge tap keeps at
 least 9 % of the pulse's peak energy, so its SNR per symbol is at least
