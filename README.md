@@ -223,7 +223,7 @@ unless a size is given.
 | RMS angle error after calibration, 1,000 frames, line of sight, 10 dB per-sample SNR, ±20 ppm, azimuth within ±60° | ≤ 2° | 0.049° RMS, worst 0.213°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa` |
 | Angle error, the same frames with the first path 6 dB below a reflection 2 ns later and 40° away | reported | 0.291° RMS, worst 1.191°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa-two-path` |
 | Result in the FIFO after the end of the marker symbol, every frame of every run | ≤ 600 cycles | worst 407 cycles (N = 1,024, W = 64), 381 at W = 32, 335 at N = 512 and W = 64, 201 at N = 256 | `make test-aoa` (every run, `aoa_latency_*`) |
-| Every result field against the reference model, DC removal bypassed | bit-exact | bit-exact in every frame of the 39 runs that bypass it | `make test-aoa` |
+| Every result field against the reference model, DC removal bypassed | bit-exact | bit-exact in every frame of the 43 top-level runs that bypass it | `make test-aoa` |
 | Builds accepted and refused | N = 256, 512, 1,024, W = 16 to 64, refused where more than four multipliers are needed | eight builds lint and elaborate, N = 256 with W = 64 is refused for its multiplier count | `make lint`, `make elab` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 5 ps (layout estimate), worst −102.5 ps before repair, and by 12 ps in the run that keeps the unit borders | `make synth-aoa` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +447.9 ps and hold +48.2 ps, BC setup +860.9 ps and hold +15.4 ps, no unrouted net, no router DRC | `make pnr-aoa` |
