@@ -83,6 +83,7 @@ class sfu_aoa_drift;
     int code_sum;
     int changes;
     int best;
+    int pick[];
 
     result.valid = 0;
     result.sigmas = n_sigma;
@@ -143,6 +144,16 @@ class sfu_aoa_drift;
       end
       if (count > 1 && j > 0 && j < symbols - 1) changes++;
     end
+
+    // The tracker follows the strongest phase. A clean move from one phase to the next
+    // between two symbols leaves no phase usable over the whole window, so that pick is
+    // counted as a change and its own window is added below.
+    pick = new[symbols];
+    for (int j = 0; j < symbols; j++) begin
+      pick[j] = 0;
+      for (int i = 1; i < PHASES; i++) if (mag[j][i] > mag[j][pick[j]]) pick[j] = i;
+      if (j > 0 && j < symbols - 1 && pick[j] != pick[j-1]) changes++;
+    end
     if (changes > products - 1) changes = products - 1;
     result.runs = 1 + changes;
 
@@ -197,6 +208,32 @@ class sfu_aoa_drift;
         if (step < result.low) result.low = step;
         if (step > result.high) result.high = step;
         if (w == 1 && i == best) result.nominal = step;
+      end
+
+      // the strongest phase of every symbol, as the tracker picks it
+      begin
+        real sum_re;
+        real sum_im;
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int j = w + 1; j <= w + products; j++) begin
+          sum_re += corr_re[j][pick[j]] * corr_re[j-1][pick[j-1]] +
+              corr_im[j][pick[j]] * corr_im[j-1][pick[j-1]];
+          sum_im += corr_im[j][pick[j]] * corr_re[j-1][pick[j-1]] -
+              corr_re[j][pick[j]] * corr_im[j-1][pick[j-1]];
+          for (int k = j - 1; k <= j; k++) begin
+            real amplitude;
+            amplitude = $sqrt(corr_re[k][pick[k]] * corr_re[k][pick[k]] +
+                              corr_im[k][pick[k]] * corr_im[k][pick[k]]);
+            if (amplitude < weakest) weakest = amplitude;
+          end
+        end
+        step = $atan2(sum_im, sum_re);
+        if (!have_reference) reference = step;
+        have_reference = 1;
+        step = wrap_angle(step, reference);
+        if (step < result.low) result.low = step;
+        if (step > result.high) result.high = step;
       end
     end
     if (!have_reference || weakest <= 0.0 || weakest >= 1.0e30) return result;
