@@ -132,7 +132,12 @@ The test command is `make check`, which runs lint, the elaboration check,
 the register-header check, the model self-test, the formal proofs, the
 mutants, coverage and every unit and top-level run, and closes with
 `N passed, N failed`. The CI entry `.ci/run` installs what is missing and
-calls it.
+calls it. Its jobs follow `nproc`. A whole run took 55 minutes of wall time
+on 8 cores and 187 CPU-minutes, of which coverage took 91 (49 for the
+baseband, 42 for the angle-of-arrival block), the mutants 1,112 s and the
+proofs 461 s of wall time. That is a little above the 180 CPU-minutes that
+keep a two-core machine inside two hours, and that run had other jobs on
+the machine beside it.
 
 | Target | What it runs |
 |---|---|
@@ -222,7 +227,7 @@ unless a size is given.
 |---|---|---|---|
 | RMS angle error after calibration, 1,000 frames, line of sight, 10 dB per-sample SNR, ±20 ppm, azimuth within ±60° | ≤ 2° | 0.049° RMS, worst 0.213°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa` |
 | Angle error, the same frames with the first path 6 dB below a reflection 2 ns later and 40° away | reported | 0.291° RMS, worst 1.191°, 1,000 of 1,000 frames `OK` | `make accuracy-aoa-two-path` |
-| Result in the FIFO after the end of the marker symbol, every frame of every run | ≤ 600 cycles | worst 407 cycles (N = 1,024, W = 64), 381 at W = 32, 335 at N = 512 and W = 64, 201 at N = 256 | `make test-aoa` (every run, `aoa_latency_*`) |
+| Result in the FIFO after the end of the marker symbol, every frame of every run | ≤ 600 cycles | worst 406 cycles (N = 1,024, W = 64), 381 at W = 32, 335 at N = 512 and W = 64, 201 at N = 256 | `make test-aoa` (every run, `aoa_latency_*`) |
 | Every result field against the reference model, DC removal bypassed | bit-exact | bit-exact in every frame of the 43 top-level runs that bypass it | `make test-aoa` |
 | Builds accepted and refused | N = 256, 512, 1,024, W = 16 to 64, refused where more than four multipliers are needed | eight builds lint and elaborate, N = 256 with W = 64 is refused for its multiplier count | `make lint`, `make elab` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 5 ps (layout estimate), worst −102.5 ps before repair, and by 12 ps in the run that keeps the unit borders | `make synth-aoa` |
@@ -327,13 +332,13 @@ Ranging baseband:
 - `make coverage` builds only the parameter sets that reach a point no
   other set reaches (three top-level sets and nine unit runs of the
   baseband, 14 builds of the angle-of-arrival block), and
-  `python3 dv/scripts/coverage.py --all` builds every set. Summed from its
-  measured parts the step takes about 79 CPU-minutes, the largest share of
-  the CI run, and `random_default` alone takes 14.4. A whole run before the
-  baseband's cut took 115.4 CPU-minutes and 92.8 minutes of wall time on
-  two jobs of a busy machine, where `random_default` reached its
-  wall-clock limit at item 49 of 80. Runs in the coverage simulator now get
-  twice the wall-clock limit of their list line.
+  `python3 dv/scripts/coverage.py --all` builds every set. The step took
+  91 CPU-minutes in the CI run, the largest share of it, and
+  `random_default` alone takes about 14. Five of the block's builds exist
+  only to hit the N × W cells of its build covergroup, at about 11
+  CPU-minutes. Runs in the coverage simulator get twice the wall-clock
+  limit of their list line, because `random_default` once reached that
+  limit on a busy machine.
 
 Angle-of-arrival block:
 
