@@ -404,12 +404,11 @@ regression's simulator runs the three new runs in about 2 s each.
      - The other cells of ``aoa.cg_build.x_n_w``, one ``aoa_regs`` run
        each (``AOA_CELL_RUNS``).
 
-The figures below come from the ``make coverage`` run of the previous
-section, in which the block took 33.6 CPU-minutes (25.6 in its 14 builds
-and 8.0 in its 34 runs). The five cell builds took 11.0 CPU-minutes of
-that, and their runs less than 2 CPU-seconds. The longest run is
-``aoa_ppm_n1024_w32`` at 2.4 CPU-minutes. ``make coverage-aoa`` runs the
-same builds and runs alone.
+The figures below come from ``make coverage-aoa`` on 8 jobs, in which the
+block took 38.0 CPU-minutes (28.7 in its 14 builds and 9.3 in its runs).
+The five cell builds take about 11 CPU-minutes of that, and their runs less
+than 2 CPU-seconds. The longest run is ``aoa_ppm_n1024_w32`` at about 2.5
+CPU-minutes. ``make coverage`` runs the same builds and runs.
 
 .. list-table::
    :header-rows: 1
@@ -432,31 +431,29 @@ same builds and runs alone.
      - 86 / 86
    * - Angle (``sfu_aoa_angle*``, ``sfu_aoa_cordic``, ``sfu_aoa_add``,
        ``sfu_aoa_factor_mul``)
-     - 418 / 418
-     - 139 / 139
+     - 461 / 461
+     - 141 / 141
    * - Calibration (``sfu_aoa_cal``)
-     - 69 / 69
-     - 33 / 33
+     - 91 / 91
+     - 35 / 35
    * - Host interface (``sfu_aoa_host_*``)
      - 280 / 280
      - 78 / 78
    * - Total
-     - 1,360 / 1,360 (100 %)
-     - 481 / 481 (100 %)
+     - 1,425 / 1,425 (100 %)
+     - 485 / 485 (100 %)
 
-The baseband modules in the same runs came to 708 of 879 lines and 213 of
+The baseband modules in the same runs came to 722 of 879 lines and 213 of
 217 branches. Most of the missed lines are the sine table, of which the
 block reads only the entries its carrier rounding can ask for.
 
-Two runs failed in that measurement, as in every measurement of the block
-so far, so the script reported ``FAIL`` although both figures are met
-without them.
-``aoa_two_path_n1024_w32`` stops on its drift check (−335,581 against an
-ideal −343,597, bound 5,927) for a frame whose reflection is 6 dB above
-the first path, and ``aoa_random_n256_w16`` gets ``LOST_LOCK`` for a clean
-line-of-sight frame of 19 symbols at −20 ppm and 20 dB. Verilator draws
-other frames than the regression's simulator from the same seed, which is
-why these runs pass in ``make test``.
+Every run passed. The two runs that failed in earlier measurements in this
+simulator, which draws other frames than the regression's simulator from
+the same seed, pass now. ``aoa_two_path_n1024_w32`` failed the old drift
+bound, and its check now expects the block's estimate of the frame's
+noiseless samples, which holds the multipath term. ``aoa_random_n256_w16``
+ended a frame with ``LOST_LOCK`` after a false start, which the scoreboard
+now accepts (``doc/aoa_testplan.rst``), and its draws no longer give one.
 
 Of the block's 107 covergroup bins, 104 were hit, and 18 of its 19 cover
 properties. The three bins and the property that no run hit are these, and

@@ -234,7 +234,7 @@ unless a size is given.
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +447.9 ps and hold +48.2 ps, BC setup +860.9 ps and hold +15.4 ps, no unrouted net, no router DRC | `make pnr-aoa` |
 | Synthesized and routed netlists equal to the RTL, x compared as a value | proved | both proved | `make equiv-aoa`, `make pnr-aoa` |
 | Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make gl-aoa`, `make gl-aoa-reset` |
-| Line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,360 lines, 100 % of 481 branches, 104 of 107 covergroup bins and 18 of 19 cover properties, the four misses impossible, with their reasons in `doc/coverage.rst` | `make coverage` (`make coverage-aoa` alone) |
+| Line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,425 lines, 100 % of 485 branches, 104 of 107 covergroup bins and 18 of 19 cover properties, the four misses impossible, with their reasons in `doc/coverage.rst` | `make coverage` (`make coverage-aoa` alone) |
 | Result FIFO keeps order, delivers each kept entry once and counts every drop | proved at N = 256, W = 16 | unbounded at depths 2 and 4 | `make formal` |
 | A slip moves the window base by exactly one sample and never moves a sum | proved at N = 256, W = 16 | base step and adder terms unbounded, adder runs to 262 cycles (two periods) and unbounded from one start with `FORMAL_ALL=1`, cross-product rings to 240 cycles, sums to 240 cycles at fixed values | `make formal` |
 | Result after the marker period's close, N = 256, W = 16 | proved within a bound | 188 cycles with a path, 136 without, in three links: close 3 cycles after the last sample (unbounded), close to done 109 (to 240 cycles), done to push 79 or 27 (to 100 cycles) | `make formal` |
