@@ -244,6 +244,23 @@ module sfu_host #(
   wire host_fifo_drop;
   wire host_rdo_active;
   wire host_rdo_truncated;
+  reg host_fft_busy_q;
+  wire host_engine_busy;
+
+  // engine to detector hand-over
+  // The engine lowers fft_busy in the cycle in which it hands the CIR to
+  // the detector with fft_cir_done, and fpd_busy rises only in the next
+  // cycle. For the code guard and STATUS[4] we keep the engine busy for
+  // that one cycle, from a register of fft_busy.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_fft_busy_q <= 1'b0;
+    end else begin
+      host_fft_busy_q <= fft_busy;
+    end
+  end
+
+  assign host_engine_busy = fft_busy | host_fft_busy_q;
 
   // a result with a nonzero status that found a slot
   assign host_fifo_accept_error =
@@ -274,7 +291,7 @@ module sfu_host #(
       .fpd_peak_index(fpd_peak_index),
       .acq_state(acq_state),
       .acq_busy(acq_busy),
-      .fft_busy(fft_busy),
+      .fft_busy(host_engine_busy),
       .fft_spectrum_busy(fft_spectrum_busy),
       .fpd_busy(fpd_busy),
       .tsu_tx_pending(tsu_tx_pending),
@@ -385,6 +402,7 @@ module sfu_host #(
       .tsu_rx_result_acc_sat(tsu_rx_result_entry[ENTRY_ACC_SAT_BIT]),
       .fft_mem_request(fft_mem_request),
       .fft_busy(fft_busy),
+      .fft_spectrum_busy(fft_spectrum_busy),
       .fpd_busy(fpd_busy),
       .host_readout_busy(host_readout_busy),
       .host_cir_rd_en(host_cir_rd_en),

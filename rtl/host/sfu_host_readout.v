@@ -4,8 +4,9 @@
 // the beat source. We send the header, then read one group of 16 samples at
 // a time into a beat buffer, round them to 16 bits and shift out eight beats
 // per group through a skid buffer, so TREADY never reaches the buffer logic.
-// A memory request or a busy engine, or a receive-path reset, while the
-// packet still needs the memory ends it with a truncation beat.
+// A memory request, a busy engine, a code spectrum run or a receive-path
+// reset, while the packet still needs the memory, ends it with a truncation
+// beat.
 
 module sfu_host_readout #(
     parameter FFT_N = 1024
@@ -26,6 +27,7 @@ module sfu_host_readout #(
 
     fft_mem_request,
     fft_busy,
+    fft_spectrum_busy,
     fpd_busy,
     host_readout_busy,
     host_cir_rd_en,
@@ -71,6 +73,7 @@ module sfu_host_readout #(
   // memory
   input wire fft_mem_request;
   input wire fft_busy;
+  input wire fft_spectrum_busy;
   input wire fpd_busy;
   output wire host_readout_busy;
   output wire host_cir_rd_en;
@@ -180,7 +183,11 @@ module sfu_host_readout #(
   // A busy engine means it already owns the memory, so we cut the packet as
   // for a request. The hand-over claim below keeps this from happening,
   // except when capture is switched on after the detector has finished.
-  assign host_rdo_request = fft_mem_request | fft_busy | host_rx_reset;
+  // A code spectrum run, pending or running, computes in place in the same
+  // banks and does not wait for us, so it cuts the packet too. The code
+  // guard keeps a commit out while we hold or may take the memory; this
+  // only matters for a packet whose frame had no claim.
+  assign host_rdo_request = fft_mem_request | fft_busy | fft_spectrum_busy | host_rx_reset;
   assign host_rdo_active_needs_memory = host_rdo_valid & ~host_rdo_trunc &
       (~host_rdo_reads_done | host_rdo_read_s1 | host_rdo_read_s2);
   assign host_rdo_next_needs_memory = host_rdo_next_valid & ~host_rdo_next_trunc;
@@ -193,7 +200,9 @@ module sfu_host_readout #(
   // The detector releases the memory a few cycles before its RX result can
   // start a packet. We hold the memory from the detector's run until that
   // result, so the engine cannot start the next frame in between and
-  // overwrite the CIR that the packet is about to read.
+  // overwrite the CIR that the packet is about to read. The claim is also
+  // part of host_rdo_active, so the code guard and STATUS[7] cover those
+  // cycles, in which no other unit is busy with the frame.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_rdo_claim <= 1'b0;
@@ -419,7 +428,8 @@ module sfu_host_readout #(
     end
   end
 
-  assign host_rdo_active = host_rdo_next_valid | host_rdo_valid | host_rdo_skid_valid |
-      m_axis_tvalid;
+  // registers only, as the code guard and STATUS[7] meet it in the access cycle
+  assign host_rdo_active = host_rdo_claim | host_rdo_next_valid | host_rdo_valid |
+      host_rdo_skid_valid | m_axis_tvalid;
 
 endmodule

@@ -626,7 +626,8 @@ module tb_host;
       beats.push_back('{m_axis_tdata, m_axis_tlast, m_axis_tuser});
     end
     // beats sent, and the one stalled on the bus, when the memory is cut
-    if (rst_n && host_readout_busy && (fft_mem_request || fft_busy || host_rx_reset) && cut_beats < 0) begin
+    if (rst_n && host_readout_busy && (fft_mem_request || fft_busy || fft_spectrum_busy || host_rx_reset) &&
+        cut_beats < 0) begin
       cut_beats = beats.size() + (m_axis_tvalid && !m_axis_tready);
     end
   end
