@@ -202,11 +202,13 @@ module sfu_host_readout #(
   // result, so the engine cannot start the next frame in between and
   // overwrite the CIR that the packet is about to read. The claim is also
   // part of host_rdo_active, so the code guard and STATUS[7] cover those
-  // cycles, in which no other unit is busy with the frame.
+  // cycles, in which no other unit is busy with the frame. Only the result
+  // that carries a CIR is the detector's frame; the error result of a later
+  // frame that acquisition gave up can come first and must not end it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_rdo_claim <= 1'b0;
-    end else if (tsu_rx_result_valid | host_rx_reset | ~cfg_cir_capture) begin
+    end else if ((tsu_rx_result_valid & tsu_rx_result_cir) | host_rx_reset | ~cfg_cir_capture) begin
       host_rdo_claim <= 1'b0;
     end else if (fpd_busy) begin
       host_rdo_claim <= 1'b1;
