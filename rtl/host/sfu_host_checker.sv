@@ -37,7 +37,14 @@ module sfu_host_checker #(
     input logic host_cir_rd_en,
     input logic fft_mem_request,
     input logic fft_busy,
-    input logic host_rx_reset
+    input logic fft_spectrum_busy,
+    input logic host_rx_reset,
+
+    input logic host_code_guard,
+    input logic fpd_busy,
+    input logic cfg_cir_capture,
+    input logic tsu_rx_result_valid,
+    input logic tsu_rx_result_cir
 );
 
   // no transfer in reset
@@ -128,13 +135,43 @@ module sfu_host_checker #(
 
   a_no_read_on_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-      host_cir_rd_en |-> !fft_mem_request && !fft_busy && !host_rx_reset)
-  else $error("host: CIR read while the engine requests the memory");
+      host_cir_rd_en |-> !fft_mem_request && !fft_busy && !fft_spectrum_busy && !host_rx_reset)
+  else $error("host: CIR read while the engine requests the memory or computes the spectrum");
 
   a_release_on_request :
   assert property (@(posedge clk) disable iff (!rst_n)
       fft_mem_request && host_readout_busy |=> !host_readout_busy)
   else $error("host: memory held after a request");
+
+  // code guard across the hand-overs of a frame
+  // A code commit starts a spectrum run that computes in place in the CIR
+  // banks, so the guard must cover every cycle in which a frame still needs
+  // them: the cycle in which the engine hands the CIR to the detector, the
+  // cycles from the detector's run of a captured frame to its RX result,
+  // and the packet from that result to its last beat. The memory the
+  // readout holds is covered in any case.
+  a_guard_engine_to_detector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fft_busy && !host_rx_reset ##1 !fft_busy |-> host_code_guard)
+  else $error("host: code guard low as the engine hands the CIR to the detector");
+
+  a_guard_detector_to_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fpd_busy && cfg_cir_capture && !host_rx_reset && !(tsu_rx_result_valid && tsu_rx_result_cir)
+      ##1 !fpd_busy
+      |-> host_code_guard until_with
+      ((tsu_rx_result_valid && tsu_rx_result_cir) || host_rx_reset || !cfg_cir_capture))
+  else $error("host: code guard low between the detector's run and the RX result of a captured frame");
+
+  a_guard_result_to_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tsu_rx_result_valid && tsu_rx_result_cir && cfg_cir_capture
+      |=> host_code_guard until_with (m_axis_tvalid && m_axis_tready && m_axis_tlast))
+  else $error("host: code guard low between an RX result and the last beat of its packet");
+
+  a_guard_covers_memory :
+  assert property (@(posedge clk) disable iff (!rst_n) host_readout_busy |-> host_code_guard)
+  else $error("host: code guard low while the readout holds the memory");
 
 endmodule
 
@@ -170,5 +207,11 @@ bind sfu_host sfu_host_checker #(
     .host_cir_rd_en(host_cir_rd_en),
     .fft_mem_request(fft_mem_request),
     .fft_busy(fft_busy),
-    .host_rx_reset(host_rx_reset)
+    .fft_spectrum_busy(fft_spectrum_busy),
+    .host_rx_reset(host_rx_reset),
+    .host_code_guard(u_apb.host_code_guard),
+    .fpd_busy(fpd_busy),
+    .cfg_cir_capture(cfg_cir_capture),
+    .tsu_rx_result_valid(tsu_rx_result_valid),
+    .tsu_rx_result_cir(tsu_rx_result_cir)
 );
