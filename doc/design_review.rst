@@ -187,6 +187,23 @@ went into the design and the test or run that covers it.
        five stages of the age pipeline.
      - ``rngtrk_unit_8`` and ``rngtrk_unit_1`` (aging, checked against
        CTRL_COUNT + 5).
+   * - 21
+     - RX_ENABLE cleared while a frame with CIR capture is in the engine.
+       While its RX result passes the timestamp unit, the detector is idle
+       and the packet has not started, so no source of the code guard is
+       high, and the same holds in the one cycle in which the engine hands
+       the CIR to the detector. A ``CODE_COMMIT`` there is accepted, the
+       spectrum run computes in the CIR banks while the packet reads them,
+       and the packet arrives whole with wrong samples and no flag.
+     - high
+     - The readout's hand-over claim, held from the detector's run to the
+       RX result that carries the CIR, is part of ``STATUS[7]`` and the
+       guard, and only that result, a receive-path reset or capture
+       cleared ends it. The engine busy bit of the guard and ``STATUS[4]``
+       holds one cycle longer, from a register. A spectrum computation cuts
+       or refuses a packet, as a memory request does.
+     - ``code_guard_handover`` (a commit swept across the hand-over), and
+       the guard properties of ``sfu_host_checker``.
 
 Angle-of-arrival block
 ----------------------

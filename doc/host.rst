@@ -14,7 +14,8 @@ gives the timing and the rules that the map leaves open.
    * - Module
      - Contents
    * - ``sfu_host``
-     - Top of the unit, wiring only
+     - Top of the unit: wiring, and the register of ``fft_busy`` that keeps
+       the engine busy for the code guard and ``STATUS[4]`` one cycle longer
    * - ``sfu_host_apb``
      - APB register file, wiring only
    * - ``sfu_host_apb_decode``
@@ -144,11 +145,23 @@ Code guard
 ----------
 
 The guard is evaluated in the access cycle of a ``CODE`` or ``CODE_COMMIT``
-write. It is the OR of ``RX_ENABLE``, ``acq_busy``, ``fft_busy``,
-``fpd_busy``, ``fft_spectrum_busy``, ``tsu_tx_pending``, ``tsu_tx_active``
-and the readout busy bit (``STATUS[7]``). ``acq_busy`` must therefore be
-high for a frame past detection or waiting for the engine, and not merely
-while the receiver searches.
+write. It is the OR of ``RX_ENABLE``, ``acq_busy``, the engine busy bit
+(``STATUS[4]``), ``fpd_busy``, ``fft_spectrum_busy``, ``tsu_tx_pending``,
+``tsu_tx_active`` and the readout busy bit (``STATUS[7]``). ``acq_busy``
+must therefore be high for a frame past detection or waiting for the
+engine, and not merely while the receiver searches.
+
+A frame passes from one source to the next, and the guard must not open
+between them: at every hand-over, in acquisition, engine, detector,
+timestamp unit and readout, in the spectrum run and in a TX, the next
+source is high by the first cycle in which the previous one is low. Where a
+unit raises its flag a cycle late, the host covers the gap. The engine busy
+bit is ``fft_busy`` or a register of it, which covers the cycle in which the
+engine hands the CIR to the detector with ``fft_cir_done``. The readout's
+hand-over claim, part of ``STATUS[7]``, covers a frame with ``CIR_CAPTURE``
+set from the detector's run to the RX result that carries its CIR. Both are
+registers, so they add no logic before the last gates of ``pslverr`` and
+``prdata``.
 
 A request pulse in cycle C + 1 can be followed by another access phase in
 cycle C + 2 at the earliest. Each unit must raise its busy flag in the cycle
@@ -237,7 +250,13 @@ saturation flag comes with the result itself (bit 19 of the entry) and goes
 into the header as ``tdata[25]``, beside the engine's flag in
 ``tdata[24]``. The start goes into a one-entry slot and the packet begins
 once the previous packet has left the readout's beat source. ``host_readout_busy`` is high from the cycle
-after the start. An RX result that finds the slot still occupied starts no
+after the start. Before that, from the detector's run of a frame while
+``CIR_CAPTURE`` is set until the RX result that carries its CIR
+(``tsu_rx_result_cir``), the readout holds a hand-over claim, which keeps
+``host_readout_busy`` high so the engine cannot start the next frame over
+the CIR. A receive-path reset or ``CIR_CAPTURE`` cleared ends the claim.
+The error result of another frame, which can reach the result port first,
+does not. An RX result that finds the slot still occupied starts no
 packet. That only happens when a whole frame passes while the stream is
 stalled.
 
@@ -273,8 +292,9 @@ returns, nine cycles before the last beat is accepted. Beats pass through a
 skid buffer, so ``tready`` reaches only the output register and the skid
 register.
 
-A packet is cut when ``fft_mem_request``, ``fft_busy`` or ``host_rx_reset``
-is high while ``host_readout_busy`` is high. The engine starts a frame only
+A packet is cut when ``fft_mem_request``, ``fft_busy``,
+``fft_spectrum_busy`` or ``host_rx_reset`` is high while
+``host_readout_busy`` is high. The engine starts a frame only
 while ``host_readout_busy`` is low, so ``fft_busy`` cuts a packet only when
 the engine took the memory in the few cycles between the detector's release
 and the RX result. The CIR is then being overwritten, and the packet must
@@ -285,11 +305,22 @@ it, is still sent. Any later beat is replaced by the truncation beat, which
 follows it directly. A packet whose header has not been sent yet still sends
 its header first. A request that comes after the last group has returned
 does not cut the packet, because its data is already in the readout. A
-packet that starts while a request is already high or the engine is busy is
-cut at once and consists of its header and the truncation beat.
+packet that starts while a request is already high, the engine is busy or
+the spectrum is being computed is cut at once and consists of its header
+and the truncation beat.
 
-``STATUS[7]`` is high from the start of a packet until its last beat is
-accepted, and it is one of the code guard's sources.
+The spectrum computation works in place in the CIR banks and does not wait
+for ``host_readout_busy``. The code guard keeps a commit out while the
+readout holds the memory, so ``fft_spectrum_busy`` cuts only the packet of a
+frame that had no claim, because ``CIR_CAPTURE`` was clear for a while
+after its detector run. Such a packet would otherwise carry the spectrum
+run's data as its CIR.
+
+``STATUS[7]`` is high while the readout holds its hand-over claim and from
+the start of a packet until its last beat is accepted, so with
+``CIR_CAPTURE`` set it follows a frame from the detector's run to the last
+beat of its packet with no gap at the RX result. It is one of the code
+guard's sources.
 
 Verification
 ------------
@@ -308,8 +339,11 @@ set against clear, full and truncated packets at random backpressure with
 the header's accumulator flag checked against bit 19 of its entry, a
 queued packet, a reset in mid-traffic and an access in the first cycle after
 reset. The bound checker ``sfu_host_checker`` asserts the APB and
-AXI4-Stream rules, the command handshake, the FIFO level bounds and the
-release of the CIR memory. The testbench prints PASS or FAIL and exits
+AXI4-Stream rules, the command handshake, the FIFO level bounds, the
+release of the CIR memory, and the code guard across a frame's hand-overs:
+in the cycle after the engine's frame run, from the end of the detector's
+run of a captured frame to its RX result, from that result to the last beat
+of its packet, and whenever the readout holds the memory. The testbench prints PASS or FAIL and exits
 non-zero on a failure. It runs at the default build and at N = 256 with one
 controller and a FIFO of four entries, also from a random initial state.
 

@@ -434,7 +434,7 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x010
      - ``STATUS``
      - RO
-     - [2:0] acquisition state, [3] acquisition busy, [4] engine busy, [5] spectrum busy, [6] detector busy, [7] CIR readout busy, [8] TX pending, [9] TX active, [10] tracker busy, [11] code guard (code writes refused now)
+     - [2:0] acquisition state, [3] acquisition busy, [4] engine busy (a frame in the engine, and the cycle after, in which it hands the CIR to the detector), [5] spectrum busy, [6] detector busy, [7] CIR readout busy (with CIR_CAPTURE set, from the detector's run of a frame through its RX result to the last beat of its packet), [8] TX pending, [9] TX active, [10] tracker busy, [11] code guard (code writes refused now)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -594,7 +594,14 @@ middle of a frame. It is set while ``RX_ENABLE`` is set, while a frame is in
 acquisition past detection, waits for the engine, is in the engine, the
 detector or the CIR readout, while the code spectrum is being computed, and
 while a TX is pending or in flight. Each of these uses the code or its
-spectrum.
+spectrum. The stages of a frame overlap or meet with no cycle between them:
+the engine counts as busy in the cycle in which it hands the CIR to the
+detector, and when ``CIR_CAPTURE`` is set the CIR readout begins with the
+detector's run and covers the RX result's way through the timestamp unit.
+So in every cycle in which a frame uses the code or the engine memory, from
+its detection to the end of the detector's run and, with ``CIR_CAPTURE``
+set, on to the last beat of its packet, some source of the guard is set,
+and ``STATUS`` shows which.
 
 When requests meet
 ------------------
@@ -644,6 +651,10 @@ saturated. ``tlast`` marks the last beat. ``tready`` may stall the stream
 for any time.
 
 If the engine needs its memory for the next frame before the packet is
-complete, or a receive-path reset occurs, the readout stops reading at once
-and the next beat it sends is the last one, with ``tlast`` and
-``tuser[1]`` set and zero data. The CIR-truncated interrupt bit is set.
+complete, the code spectrum is being computed, or a receive-path reset
+occurs, the readout stops reading at once and the next beat it sends is the
+last one, with ``tlast`` and ``tuser[1]`` set and zero data. The
+CIR-truncated interrupt bit is set. The code guard keeps a code commit out
+while the readout holds a frame's CIR, so the spectrum can only meet the
+packet of a frame that saw ``CIR_CAPTURE`` clear between the end of its
+detector run and its RX result.

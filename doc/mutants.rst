@@ -86,6 +86,12 @@ the lines of m06 and m09 moved unchanged into ``sfu_host_apb_cmd.v`` and
 with ``--units host fft``, which gave 10 killed and 2 proved equivalent
 (m27 and m34).
 
+When the code guard was made to cover the readout's hand-over claim, the
+lines of m02, m03, m07, m14 and m27 moved down in ``sfu_host_readout.v``
+with their text unchanged, and the table follows them. The host rows were
+then run again with ``--units host``, which gave 7 killed and m27 proved
+equivalent.
+
 Mutants
 -------
 
@@ -108,14 +114,14 @@ Mutants
      - ``acq_n256``
 
    * - m02
-     - ``rtl/host/sfu_host_readout.v:249``
+     - ``rtl/host/sfu_host_readout.v:260``
      - ``assign host_rdo_send_header = host_rdo_source_ready & host_rdo_valid & host_rdo_header;``
      - ``assign host_rdo_send_header = host_rdo_source_ready | host_rdo_valid & host_rdo_header;``
      - control
      - ``host_unit``
 
    * - m03
-     - ``rtl/host/sfu_host_readout.v:242``
+     - ``rtl/host/sfu_host_readout.v:253``
      - ``~host_rdo_request;``
      - ``host_rdo_request;``
      - control
@@ -143,7 +149,7 @@ Mutants
      - ``host_unit``
 
    * - m07
-     - ``rtl/host/sfu_host_readout.v:187``
+     - ``rtl/host/sfu_host_readout.v:194``
      - ``assign host_readout_busy = host_rdo_active_needs_memory | host_rdo_next_needs_memory |``
      - ``assign host_readout_busy = host_rdo_active_needs_memory & host_rdo_next_needs_memory |``
      - control
@@ -185,7 +191,7 @@ Mutants
      - ``acq_grid_n256``
 
    * - m14
-     - ``rtl/host/sfu_host_readout.v:211``
+     - ``rtl/host/sfu_host_readout.v:222``
      - ``assign host_rdo_truncated = host_rdo_cut_active | host_rdo_cut_next |``
      - ``assign host_rdo_truncated = host_rdo_cut_active & host_rdo_cut_next |``
      - control
@@ -276,7 +282,7 @@ Mutants
      - ``acq_n256``
 
    * - m27
-     - ``rtl/host/sfu_host_readout.v:391``
+     - ``rtl/host/sfu_host_readout.v:402``
      - ``m_axis_tlast <= 1'b0;``
      - ``m_axis_tlast <= 1'b1;``
      - data
