@@ -277,12 +277,13 @@ class sfu_test_reset_states extends sfu_test_reset_base;
     end
   endtask
 
-  // receive state as STATUS shows it
+  // receive state as STATUS shows it; the readout bit is also high in the
+  // detector's run of a frame with capture, so the detector bit goes first
   function int state_of(bit [31:0] status);
     bit [2:0] acq_state;
     acq_state = status[STATUS_ACQ_STATE_LSB+:STATUS_ACQ_STATE_W];
-    if (status[STATUS_READOUT_BUSY_BIT]) return 6;
     if (status[STATUS_FPD_BUSY_BIT]) return 5;
+    if (status[STATUS_READOUT_BUSY_BIT]) return 6;
     if (status[STATUS_FFT_BUSY_BIT] || acq_state == 3'd4) return 4;
     if (acq_state >= 3'd1 && acq_state <= 3'd3) return int'(acq_state);
     return 0;
