@@ -172,6 +172,39 @@ Tests
        stalled CIR packet, spectrum being computed, TX pending, TX in
        flight) get ``pslverr`` and leave the code unchanged, and the next
        frame and TX use the old code. Both succeed once the guard clears.
+   * - ``code_guard_handover``
+     - The guard across the hand-overs of a captured frame with ``RX_ENABLE``
+       cleared in the engine (``CTRL`` = 2, Kacc = 2, a single path at
+       40 dB with DC removal off). One write per frame, a ``CODE_COMMIT`` in
+       some frames and a ``CODE`` word write in others, with its access phase
+       in each cycle (its setup phase in the cycle before) from four cycles
+       before to four after the engine's hand-over to the detector, from four
+       cycles before the detector's end to four after the packet's first
+       beat, and in the last three cycles of the packet up to its last beat.
+       Each must get ``pslverr``. The packet must be whole and match the
+       model's CIR as in ``cir_model``, the code must read back as loaded, no
+       spectrum may start (``STATUS[5]`` and the spectrum-ready interrupt
+       stay clear), and every later frame must match again. ``STATUS[11]``
+       must be set in every cycle from the engine to the readout's end. Both
+       writes succeed once the guard clears.
+
+       The window is found once per run from the ports. A is the cycle in
+       which the marker reaches the ADC port (from the channel model) and V
+       the cycle in which the header beat is first offered on the stream.
+       One frame polls ``STATUS`` back to back from A to find the engine.
+       Every later frame clears ``RX_ENABLE`` at a fixed cycle after that.
+       Frames that poll ``STATUS`` back to back on alternate cycles then give
+       ``STATUS`` in every cycle counted from V: the engine's end E (the
+       first cycle after ``STATUS[4]`` with it low), the detector's end D
+       (the same for ``STATUS[6]``) and the readout (``STATUS[7]``). The
+       last beat L comes from a frame with ``tready`` held high. The
+       acquisition's alignment moves the hand-overs by a cycle with the
+       frame's phase against the cycle count modulo one symbol, so each
+       frame starts at the same phase (``+FRAME_PERIOD``, N/2 cycles by
+       default). A placement is aimed from A and then counted from its own
+       frame's V. One that lands elsewhere counts where it landed and is
+       repeated, up to four frames, until every cycle has both writes.
+       ``+WINDOW_MARGIN`` sets the four cycles either side.
    * - ``fifo_corners``
      - RX, TX and tracker results pushed in one cycle, kept in that order,
        and with one free slot the RX result kept. A pop and a push in one

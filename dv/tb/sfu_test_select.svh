@@ -14,6 +14,7 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
   sfu_test_soft_resets soft_resets;
   sfu_test_async_reset async_reset;
   sfu_test_code_guard code_guard;
+  sfu_test_code_guard_handover code_guard_handover;
   sfu_test_fifo_corners fifo_corners;
   sfu_test_cir_model cir_model;
   sfu_test_acc_saturation acc_saturation;
@@ -109,6 +110,10 @@ function automatic sfu_test_base sfu_test_create(string name, sfu_env env);
     "code_guard": begin
       code_guard = new(env);
       return code_guard;
+    end
+    "code_guard_handover": begin
+      code_guard_handover = new(env);
+      return code_guard_handover;
     end
     "fifo_corners": begin
       fifo_corners = new(env);
