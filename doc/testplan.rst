@@ -203,7 +203,7 @@ Tests
        frame starts at the same phase (``+FRAME_PERIOD``, N/2 cycles by
        default). A placement is aimed from A and then counted from its own
        frame's V. One that lands elsewhere counts where it landed and is
-       repeated, up to four frames, until every cycle has both writes.
+       repeated, up to eight frames, until every cycle has both writes.
        ``+WINDOW_MARGIN`` sets the four cycles either side.
    * - ``fifo_corners``
      - RX, TX and tracker results pushed in one cycle, kept in that order,

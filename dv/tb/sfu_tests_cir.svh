@@ -359,9 +359,9 @@ endclass
 // The acquisition's alignment, and with it every later hand-over, moves by a cycle with the
 // phase of the frame against the cycle count modulo one symbol, so every frame is started at
 // the same phase (+FRAME_PERIOD, N/2 cycles by default). A placement is aimed from A with the V
-// of the earlier frames and then counted from its own frame's V; one that lands elsewhere is
-// counted there and repeated, up to four frames, until each cycle of the window has been
-// covered by each of the two writes.
+// of the first frame and then counted from its own frame's V; one that lands elsewhere is
+// counted there and repeated with a V seen before, up to eight frames, until each cycle of the
+// window has been covered by each of the two writes.
 class sfu_test_code_guard_handover extends sfu_test_cir_model;
   bit [31:0] original;
   bit [11:0] guard_addr;
@@ -409,6 +409,7 @@ class sfu_test_code_guard_handover extends sfu_test_cir_model;
     longint first_lo;
     longint first_hi;
     longint second_hi;
+    longint guess;
     int ready;
     int attempts;
     setup_anchor(0, 0);
@@ -440,9 +441,11 @@ class sfu_test_code_guard_handover extends sfu_test_cir_model;
     foreach (in_window[t]) begin
       for (int kind = 1; kind >= 0; kind--) begin
         ready = (t > last_beat - 3) ? 100 : 70;
-        for (attempts = 0; attempts < 4; attempts++) begin
+        for (attempts = 0; attempts < 8; attempts++) begin
           if (is_covered(kind, t)) break;
-          place(t, kind, ready, beat_offsets[attempts%beat_offsets.size()]);
+          guess = (attempts == 0) ? beat_offsets[0] :
+              beat_offsets[$urandom_range(0, beat_offsets.size()-1)];
+          place(t, kind, ready, guess);
         end
         if (!is_covered(kind, t)) not_placed(kind, t, attempts);
       end
