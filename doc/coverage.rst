@@ -76,6 +76,17 @@ properties), and the cut saves 43.3 of the baseband's 81.8 CPU-minutes.
 The sets of the angle-of-arrival block are listed in its own section
 below. Each of its 14 builds reaches points that no other build reaches.
 
+The two runs built with ``SFU_ASAP7_MACROS`` and the macro models
+(``rtl/macro_models.f``), ``fe_unit_macros`` and
+``exchange_basic_default_macros``, are made only with ``--all``, so the
+figure counts the flop branch of ``sfu_ram_1r1w`` and ``sfu_ram_sp`` and not
+their macro branch. Measured alone (``--all --only`` with both runs), they
+covered every line and branch of both wrappers that their builds hold (7
+lines and 8 branches of ``sfu_ram_1r1w``, 9 and 12 of ``sfu_ram_sp``), and
+the builds took 0.9 and 3.4 CPU-minutes. The models under
+``rtl/common/macro_models`` stand for the kit's macros and are never
+counted.
+
 The measured run was ``make coverage JOBS=2`` before the baseband cut,
 with 55 builds and 131 runs. Its figures are below.
 

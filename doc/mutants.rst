@@ -761,7 +761,9 @@ signal pairs of the derotator unproven in the correspondence.
   A false variant that extends with zeros leaves 5 signal pairs unproven.
 * m40: the padding bits of the last register-file slice are written but
   never read back, since ``rd_data`` takes only the low ``WIDTH`` bits. The
-  fault exists only with ``SFU_ASAP7_MACROS``, which no simulation defines.
+  fault exists only with ``SFU_ASAP7_MACROS``, and the two runs that define
+  it (``fe_unit_macros`` and ``exchange_basic_default_macros``) cannot see
+  bits that are never read.
   The miter runs with the macro models at the shapes of the engine's and
   the accumulator's banks at N = 1,024 (64x48 and 64x40, one slice each),
   about two minutes each. A two-slice shape (128x70) also passed once but

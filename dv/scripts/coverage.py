@@ -75,6 +75,12 @@ AOA_CELL_RUNS = [
     "aoa_regs_n1024_w16",
     "aoa_regs_n1024_w64_d32",
 ]
+# Runs built with SFU_ASAP7_MACROS and the macro models (fe_unit_macros and
+# exchange_basic_default_macros) are made only with --all. The top-level one is a build of its
+# own, about 3.4 CPU-minutes, and the regression already runs both.
+MACRO_LIST = "rtl/macro_models.f"
+# The macro models are simulation models of the kit's macros, not design, and are never counted.
+MACRO_MODELS = "rtl/common/macro_models/"
 FIELD = re.compile("\x01([^\x02]*)\x02([^\x01]*)")
 POINT = re.compile(r"^C '(\x01[^']*)' (\d+)$")
 
@@ -269,7 +275,8 @@ def read_exclusions(path):
 
 
 def in_scope(name):
-    return name.startswith("rtl/") and name.endswith((".v", ".vh"))
+    return (name.startswith("rtl/") and name.endswith((".v", ".vh"))
+            and not name.startswith(MACRO_MODELS))
 
 
 def bin_label(fields, block):
@@ -800,6 +807,8 @@ def main():
     for run in runs:
         files, sources, params, plusargs = split_words(run["words"])
         key = (run["top"], tuple(files), tuple(sources), tuple(sorted(params)))
+        if not args.all and MACRO_LIST in run["words"]:
+            continue
         if not args.all and run["group"] == "top" and key[3] not in TOP_SETS:
             continue
         if (not args.all and run["group"] == "unit" and run["block"] is BLOCKS[0]

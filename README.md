@@ -339,6 +339,14 @@ Ranging baseband:
   CPU-minutes. Runs in the coverage simulator get twice the wall-clock
   limit of their list line, because `random_default` once reached that
   limit on a busy machine.
+- The baseband's coverage figure counts the flop branch of the RAM
+  wrappers, not the macro branch that synthesis, layout and equivalence
+  build. The two runs with `SFU_ASAP7_MACROS` and the macro models
+  (`fe_unit_macros` and `exchange_basic_default_macros`) run in the
+  regression, but the coverage step builds them only with `--all`, because
+  the top-level build alone takes about 3.4 CPU-minutes there. Measured
+  alone, they covered every line and branch of both wrappers in their
+  builds.
 
 Angle-of-arrival block:
 
