@@ -125,15 +125,17 @@ on the interpolation grid of the model's edge. The core's own testbench
 single paths in noise at random positions and phases, a first path 6 dB
 below an echo 2 samples later at 32 sub-sample offsets and phases, a single
 path over 32 sub-sample offsets, a weak first path found against the noise
-with a low peak fraction and hidden by a high one, windows that wrap
-through index 0, the full window, a one-sample window, an edge exactly W
-samples before the peak, a plateau, a narrow pulse one sample after the
-edge with silence before it, equal peaks, a CIR with nothing above the
-threshold, full-scale components, random multipath channels and settings,
-and a receive reset in mid-run. It runs at N = 256, 512 and
-1,024, also from a random initial state. The bound checker
-``sfu_fpd_checker`` asserts the read ownership, the done and busy
-handshake, a bounded run time and a first path near the window.
+with a low peak fraction and hidden by a high one, windows that wrap through
+index 0, the full window, a one-sample window, an edge exactly W samples
+before the peak, a plateau, a narrow pulse one sample after the edge with
+silence before it, equal peaks, a CIR with nothing above the threshold,
+full-scale components, random multipath channels and settings, and a receive
+reset in mid-run. The regression runs it as ``fpd_unit_1024`` (N = 1,024,
+seed 1) and ``fpd_unit_512`` (N = 512, seed 3), and from a random initial
+state of ``sfu_fpd`` as ``fpd_unit_256`` (N = 256, seed 2) and
+``fpd_unit_1024_random_init`` (N = 1,024, seed 4). The bound checker
+``sfu_fpd_checker`` asserts the read ownership, the done and busy handshake,
+a bounded run time and a first path near the window.
 
 The testbench also prints the position error against the true path, with
 its own windowed-sinc pulse rather than the channel model of the top-level
