@@ -449,8 +449,9 @@ that moves only with accumulator work in flight and no work left at the
 frame_done of a drained frame, the queue fill, and a tracked phase that moves
 by at most one chip per step. These runs passed:
 
-* N = 256, 512 and 1,024 (seeds 1 to 7): clean, marker-ended, ±20 ppm,
-  10 ppm, short preamble during the estimate and below the minimum, lost
+* ``acq_n256``, ``acq_n512`` and ``acq_n1024`` (N = 256, 512 and 1,024,
+  seeds 1 to 3): clean, marker-ended, ±20 ppm, 10 ppm, short preamble
+  during the estimate and below the minimum, lost
   lock, receive-path reset, suspend and disable in mid-accumulation, a block
   reset (``rst_n``) in mid-accumulation followed at once by a new frame, one
   accumulated symbol, a frame arriving while the banks are held, the
@@ -459,11 +460,19 @@ by at most one chip per step. These runs passed:
   below its echo, 2 samples apart, at each of the four sample placements in
   a chip). The equal-path frames ended with a false marker or in lost lock
   when the product paired two different chip phases.
-* N = 256 and 1,024 with ``+LONG``: 1,011 accumulated symbols at +20 and
-  −20 ppm (slip sums ±10,456 at N = 1,024).
-* N = 256 with ACC_WIDTH = 14 and a pulse amplitude of 480, where the
-  accumulator saturates (flag set in 14 OK frames and clear in 3).
-* N = 256 and 1,024 from a random initial state of ``sfu_acq``.
+* The same frames from a random initial state of ``sfu_acq``:
+  ``acq_n256_random_init`` (N = 256, seed 4) and ``acq_n1024_random_init``
+  (N = 1,024, seed 7).
+* ``+LONG``, 1,011 accumulated symbols at +20 and −20 ppm:
+  ``acq_n256_long`` (N = 256, seed 6, the default noise deviation of 1.5
+  per component, slip sums −2,600 and +2,605) and ``acq_n1024_long``
+  (N = 1,024, seed 3, ``+NOISE=25``, slip sums −10,496 and +10,452). At
+  N = 256, with a quarter of the chips per symbol, ``+NOISE=25`` ended one
+  of ten long frames in lost lock (``+SEED=1`` to 5), so that run keeps
+  the default noise.
+* ``acq_n256_saturate``: N = 256 with ACC_WIDTH = 14 and a pulse amplitude
+  of 480, where the accumulator saturates (flag set in 14 OK frames and
+  clear in 3).
 * The same testbench built with Verilator at N = 256.
 
 The file list is ``dv/unit/acq/tb_acq.f`` with top ``tb_acq``, and the
