@@ -163,6 +163,52 @@ The angle unit adds 79 to 127 cycles from ``aoa_xprod_done`` to the push at
 W = 16 to 64 when a path is found (the unit tests of the cross products and
 the angle unit print these figures).
 
+Code guard
+~~~~~~~~~~
+
+The code has no commit and no copy derived from it in the host: a ``CODE``
+write changes ``host_code`` at the edge that ends its access cycle. Two
+units read it. Acquisition's correlator reads ``host_code`` in every cycle,
+and its search, detection, tracking, estimate and marker test work on that
+correlation until the frame ends (``aoa_acq_end``). The tap correlators copy
+the code once, in the cycle of ``aoa_acq_period_start``, and from then on
+only turn their copy, so a period, its close into the holding bank and the
+products of the marker period never read ``host_code`` again. The products,
+the angle and the push work on the taps alone.
+
+The guard is ``cfg_rx_enable | aoa_acq_busy``, both registers. A detection
+is taken only in a cycle in which the receiver is on, so ``cfg_rx_enable``
+holds the guard in that cycle, and ``aoa_acq_busy`` is set at its edge and
+cleared at the edge after the push cycle, whatever ends the frame: the
+marker, lost lock, the time-out, a short preamble, ``RX_ENABLE`` cleared,
+``rx_suspend`` or a receive-path reset. All of these end through the result
+state, which waits for the push. In the OK case the end comes with the
+judgment of the marker period, which follows its close, so the taps' last
+close lies inside the frame and not after its end. A frame ended early stops
+the taps with the same pulse, and a close still in their pipeline then
+belongs to a period that is never judged. A code write is thus refused in
+every cycle from detection to the push, the push cycle included, and taken
+from the cycle after it when ``RX_ENABLE`` is clear. Since the guard is one
+flag from detection to the push, there is no hand-over between the units'
+own busy flags in which it could fall.
+
+Before detection, only the first cycles of a search can see the old code.
+A correlation leaves the correlator 8 to 10 cycles after the code it was
+formed with, so a search started by an ``RX_ENABLE`` write right
+after the last ``CODE`` write still receives up to four correlations of the
+old code. Detection ignores the window under way at the start and checks the
+third window's peak against the floor of the second, so these correlations
+count only when the first window ends among them, and then only as a few of
+the N/4 magnitudes in the floor that sets the first check's threshold. Every
+peak that a check uses, and every later floor, comes from the new code.
+
+``sfu_aoa_acq_checker`` follows each use of the code from the handshakes,
+apart from ``aoa_acq_busy``, and asserts the guard's sources in that cycle
+and the one before (``a_guard_over_code_use``). ``sfu_aoa_taps_checker``
+asserts that ``host_code`` holds while the taps correlate a frame, and
+``sfu_aoa_host_checker`` that the code changes only after a cycle without
+the guard and that ``STATUS`` shows the guard and the frame in flight.
+
 Unit interfaces
 ---------------
 

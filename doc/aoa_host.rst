@@ -117,7 +117,9 @@ same-cycle case was never reached.
 
 ``sfu_aoa_host_checker`` asserts the APB rules, the ``pslverr`` rule from a
 decode of its own, that a refused access changes no register and issues no
-request, and the FIFO against a shadow kept from the ports: head, level,
+request, that ``STATUS`` shows the guard and the frame in flight of its
+access cycle, that the code changes only at the edge after a cycle without
+the guard, and the FIFO against a shadow kept from the ports: head, level,
 flags and drop count in every cycle, and a drop count that only rises
 between flushes. The runs named ``aoa_host_unit*`` in ``dv/tests.txt``
 cover N = 256, 512 and 1,024, FIFO depths of 2, 5, 8 and 32 and a start

@@ -6,6 +6,9 @@ module sfu_aoa_acq_checker #(
 ) (
     clk,
     rst_n,
+    cfg_rx_enable,
+    aoa_rx_on,
+    acq_det_hit,
     aoa_taps_close,
     aoa_taps_period,
     aoa_result_push,
@@ -40,6 +43,9 @@ module sfu_aoa_acq_checker #(
 
   input logic clk;
   input logic rst_n;
+  input logic cfg_rx_enable;
+  input logic aoa_rx_on;
+  input logic acq_det_hit;
   input logic aoa_taps_close;
   input logic [SYM_COUNT_W-1:0] aoa_taps_period;
   input logic aoa_result_push;
@@ -214,6 +220,47 @@ module sfu_aoa_acq_checker #(
       AOA_ACQ_RESULT}))
   else $error("busy %0d in state %0d", aoa_acq_busy, aoa_acq_state);
 
+  // code guard over the frame
+  // A frame uses the code from its detection on: acquisition tracks, estimates and tests
+  // for the marker on the correlator, which reads host_code in every cycle, until the
+  // frame ends; the taps copy the code at period 0 and correlate every period with the
+  // copy up to the marker period's close and judgment; the products of the judged
+  // periods and the angle come from those taps up to the push. We follow each use from
+  // its own handshakes, apart from busy. The guard's sources are RX_ENABLE and busy, and a
+  // code write taken in one cycle changes the code at the edge after it, so a cycle of use
+  // needs the guard in that cycle and in the one before.
+  wire aoa_guard = cfg_rx_enable || aoa_acq_busy;
+  wire aoa_det_accept = aoa_acq_state == AOA_ACQ_SEARCH && acq_det_hit && aoa_rx_on;
+  logic aoa_use_acq;
+  logic aoa_use_taps;
+  logic aoa_use_result;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aoa_use_acq <= 1'b0;
+      aoa_use_taps <= 1'b0;
+      aoa_use_result <= 1'b0;
+    end else begin
+      if (aoa_det_accept) aoa_use_acq <= 1'b1;
+      else if (aoa_acq_end) aoa_use_acq <= 1'b0;
+      if (aoa_acq_period_start) aoa_use_taps <= 1'b1;
+      else if (aoa_acq_end || (aoa_acq_judge && aoa_acq_judge_last)) aoa_use_taps <= 1'b0;
+      if (aoa_acq_end) aoa_use_result <= 1'b1;
+      else if (aoa_result_push) aoa_use_result <= 1'b0;
+    end
+  end
+
+  wire aoa_code_in_use = aoa_det_accept || aoa_use_acq || aoa_acq_period_start || aoa_use_taps ||
+      aoa_acq_end || aoa_use_result;
+
+  a_guard_over_code_use :
+  assert property (aoa_code_in_use |-> aoa_guard && $past(aoa_guard))
+  else $error("code in use (acquisition %0d, taps %0d, result %0d) without the guard: %s",
+               $sampled(aoa_use_acq || aoa_det_accept), $sampled(aoa_use_taps ||
+               aoa_acq_period_start), $sampled(aoa_use_result || aoa_acq_end), $sformatf(
+               "RX_ENABLE %0d, busy %0d, before %0d", $sampled(cfg_rx_enable),
+               $sampled(aoa_acq_busy), $past(aoa_guard)));
+
   a_sum_after_estimate :
   assert property (aoa_acq_state == AOA_ACQ_SUM |-> aoa_est_done)
   else $error("summing before the estimate");
@@ -226,6 +273,9 @@ bind sfu_aoa_acq_frame sfu_aoa_acq_checker #(
 ) u_aoa_acq_checker (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_rx_enable(cfg_rx_enable),
+    .aoa_rx_on(aoa_rx_on),
+    .acq_det_hit(acq_det_hit),
     .aoa_taps_close(aoa_taps_close),
     .aoa_taps_period(aoa_taps_period),
     .aoa_result_push(aoa_result_push),

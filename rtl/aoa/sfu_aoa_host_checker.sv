@@ -13,6 +13,7 @@ module sfu_aoa_host_checker #(
     input logic [11:0] paddr,
     input logic [31:0] pwdata,
     input logic [3:0] pstrb,
+    input logic [31:0] prdata,
     input logic pready,
     input logic pslverr,
 
@@ -111,6 +112,21 @@ module sfu_aoa_host_checker #(
       paddr[11:2], pwrite, cfg_rx_enable || aoa_acq_busy
   ))
   else $error("aoa host: pslverr %b for 0x%03h, write %b", pslverr, paddr, pwrite);
+
+  // the code guard: RX_ENABLE or a frame in flight, in STATUS as in pslverr, and the code
+  // changes only at the edge after a cycle without it
+  a_status_guard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_done && !pwrite && {paddr[11:2], 2'b00} == AOA_REG_STATUS |->
+      prdata[AOA_STATUS_CODE_GUARD_BIT] == (cfg_rx_enable || aoa_acq_busy) &&
+      prdata[AOA_STATUS_IN_FLIGHT_BIT] == aoa_acq_busy)
+  else $error("aoa host: STATUS 0x%08h with RX_ENABLE %b, busy %b", $sampled(prdata),
+              $sampled(cfg_rx_enable), $sampled(aoa_acq_busy));
+
+  a_code_changes_unguarded :
+  assert property (@(posedge clk) disable iff (!rst_n) !$stable(host_code) |->
+      !$past(cfg_rx_enable || aoa_acq_busy))
+  else $error("aoa host: the code changed after a cycle under the guard");
 
   // a refused access changes nothing and requests nothing
   a_refusal_keeps_state :
@@ -227,6 +243,7 @@ bind sfu_aoa_host sfu_aoa_host_checker #(
     .paddr(paddr),
     .pwdata(pwdata),
     .pstrb(pstrb),
+    .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
     .cfg_rx_enable(cfg_rx_enable),

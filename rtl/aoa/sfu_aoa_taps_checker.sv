@@ -215,6 +215,18 @@ module sfu_aoa_taps_checker #(
         host_code[2*chip+:2]);
   end
 
+  // The copy is taken from the code at period 0 and only turned after that, so the code
+  // must hold from the copy until the stop that ends the frame, through the marker period.
+  logic [CODE_W-1:0] taps_code_copied;
+
+  always_ff @(posedge clk) begin
+    if (taps_restart) taps_code_copied <= host_code;
+  end
+
+  a_code_held_while_correlating :
+  assert property (taps_active && !taps_restart |-> host_code == taps_code_copied)
+  else $error("code changed while the taps correlate a frame");
+
   // stop
   a_idle_after_stop :
   assert property (aoa_acq_stop |=> !taps_active)
