@@ -229,6 +229,18 @@ Tests
      - ``CODE`` writes with the receiver enabled and in a frame refused and
        without effect; after ``RX_ENABLE`` is cleared in the summing, refused
        until the ``ABORTED`` result is pushed.
+   * - ``aoa_guard_handover``
+     - ``RX_ENABLE`` cleared in a chosen cycle, walked over the end of
+       acquisition on clean and on ``SHORT_PREAMBLE`` frames (``ABORTED``
+       before it, the frame's own status after it), and once more followed by
+       a receive-path reset in the result computation. From the cycle after
+       the clear, ``CODE`` is written, or ``STATUS`` read, in every access
+       slot, each place tried with the first access one cycle apart: every
+       access up to the push cycle that ``irq`` shows is refused, with
+       ``STATUS`` showing the guard and the frame in flight, and the first one
+       after it is taken. Each entry is checked against the model with the
+       old code, and the run fails unless a write was refused in a push cycle
+       and taken in the cycle after one, and ``STATUS`` read in both.
    * - ``aoa_resets``
      - ``rx_suspend``, the receive-path reset and ``rst_n`` in the summing,
        each with the access right after it; every soft reset and the

@@ -14,6 +14,7 @@ function automatic sfu_aoa_test_base sfu_aoa_test_create(string name, sfu_aoa_en
   sfu_aoa_test_status status;
   sfu_aoa_test_fifo fifo;
   sfu_aoa_test_code_guard code_guard;
+  sfu_aoa_test_guard_handover guard_handover;
   sfu_aoa_test_resets resets;
   sfu_aoa_test_regs regs;
   sfu_aoa_test_back_to_back back_to_back;
@@ -58,6 +59,10 @@ function automatic sfu_aoa_test_base sfu_aoa_test_create(string name, sfu_aoa_en
     "aoa_code_guard": begin
       code_guard = new(env);
       return code_guard;
+    end
+    "aoa_guard_handover": begin
+      guard_handover = new(env);
+      return guard_handover;
     end
     "aoa_resets": begin
       resets = new(env);

@@ -535,3 +535,240 @@ class sfu_aoa_test_resets extends sfu_aoa_test_base;
     env.setup_anchor();
   endtask
 endclass
+
+// The code guard across the end of a frame. RX_ENABLE is cleared in a chosen cycle near the
+// end of acquisition, so that from the cycle after it only the frame in flight holds the
+// guard, and then CODE is written, or STATUS read, in every access slot until the push has
+// passed. An access up to the push cycle must be refused, with STATUS showing the guard and
+// the frame in flight, and the first one after it taken. The clear is walked over the end of
+// acquisition, which turns the frame's own end into ABORTED, and each place is tried with
+// the first access one cycle apart, so that together the tries reach every cycle around the
+// push. The walk is made on clean frames, whose push follows the marker period's close, its
+// products and the angle, and on SHORT_PREAMBLE frames, whose push follows the end at once.
+// A receive-path reset after the clear ends a clean frame again in its result computation.
+class sfu_aoa_test_guard_handover extends sfu_aoa_test_base;
+  function new(sfu_aoa_env env);
+    super.new("aoa_guard_handover", env);
+  endfunction
+
+  int chain_phase;
+  int own_clean_k;
+  int tries;
+  int own_ends;
+  int aborted_ends;
+  bit probed_push;
+  bit probed_after;
+  bit status_push;
+  bit status_after;
+
+  virtual task body();
+    env.setup_anchor();
+    chain_phase = $urandom_range(0, 359);
+    calibrate_apb();
+    walk(0);
+    walk(1);
+    for (int lead = 0; lead < 2; lead++) reset_in_result(lead);
+    $display("%0d tries: %0d frames ended as their own, %0d ABORTED", tries, own_ends,
+             aborted_ends);
+    if (own_ends == 0 || aborted_ends == 0)
+      error("the clear of RX_ENABLE never crossed the end of acquisition");
+    if (!probed_push || !probed_after)
+      error($sformatf("no CODE write in the push cycle (%0d) or in the cycle after it (%0d)",
+                      probed_push, probed_after));
+    if (!status_push || !status_after)
+      error($sformatf("no STATUS read in the push cycle (%0d) or in the cycle after it (%0d)",
+                      status_push, status_after));
+  endtask
+
+  // Walks the clear over the end of acquisition: outward from a guess until the outcome
+  // differs, then halving the step, and then both leads and both kinds of access on each
+  // side of the place found.
+  task walk(bit short_frames);
+    int k;
+    int step;
+    int aborted_k;
+    int own_k;
+    bit aborted;
+    bit seen_aborted;
+    bit seen_own;
+    k = 28;
+    step = 16;
+    seen_aborted = 0;
+    seen_own = 0;
+    for (int t = 0; t < 12 && !(seen_aborted && seen_own && own_k - aborted_k <= 1); t++) begin
+      try_clear(short_frames, k, t % 2, t % 4 >= 2, 0, aborted);
+      if (aborted) begin
+        seen_aborted = 1;
+        aborted_k = k;
+      end else begin
+        seen_own = 1;
+        own_k = k;
+      end
+      if (seen_aborted && seen_own) begin
+        step = (own_k - aborted_k) / 2;
+        if (step < 1) step = 1;
+        k = aborted_k + step;
+      end else begin
+        k += aborted ? step : -step;
+      end
+    end
+    if (!(seen_aborted && seen_own)) begin
+      error($sformatf("%s frames: the clear of RX_ENABLE did not cross the end of acquisition",
+                      short_frames ? "SHORT_PREAMBLE" : "clean"));
+      return;
+    end
+    $display("%s frames: ABORTED with the clear %0d cycles after the end of the marker symbol, not at %0d",
+             short_frames ? "SHORT_PREAMBLE" : "clean", aborted_k, own_k);
+    if (!short_frames) own_clean_k = own_k;
+    for (int i = 0; i < 8; i++)
+      try_clear(short_frames, (i < 4) ? aborted_k : own_k, i % 2, i % 4 >= 2, 0, aborted);
+  endtask
+
+  // a clean frame, RX_ENABLE cleared after its acquisition has ended and a receive-path reset
+  // right after that
+  task reset_in_result(int lead);
+    bit aborted;
+    try_clear(0, own_clean_k + 2, lead, 0, 1, aborted);
+    if (!aborted) error("the receive-path reset in the result computation did not give ABORTED");
+  endtask
+
+  // One frame with RX_ENABLE cleared in access cycle E + k, E the cycle that ends the marker
+  // symbol at the ADC port, and the accesses from the cycle after it plus lead.
+  task try_clear(bit short_frame, int k, int lead, bit status_reads, bit rx_reset,
+                 output bit aborted);
+    sfu_aoa_frame_item frame;
+    sfu_aoa_expect item;
+    sfu_aoa_entry entries[$];
+    longint end_cycle;
+    longint clear_cycle;
+    longint irq_cycle;
+    longint push_cycle;
+    longint cycles[$];
+    bit [31:0] values[$];
+    bit refused[$];
+    bit [31:0] old_word;
+    bit [31:0] new_word;
+    bit [31:0] data;
+    bit [31:0] unused;
+    bit err;
+    bit taken;
+    int waits;
+    int w;
+    int status_mask;
+    string what;
+    tries++;
+    w = $urandom_range(0, env.fft_n / 64 - 1);
+    frame = new_frame(24, 32);
+    frame.profile = AOA_PATH_LOS;
+    frame.snr_db = 20;
+    frame.chain_phase_deg = chain_phase;
+    frame.derive();
+    env.setup_channel(frame);
+    if (env.offset != chain_offset(frame)) env.set_offset(chain_offset(frame));
+    if (short_frame) env.set_acq('h40, 3, 8, 'h80, frame.preamble + 8);
+    if (!env.rx_enabled) env.set_rx_enable(1);
+    what = $sformatf("%s frame, RX_ENABLE cleared at %0d%s, %s from %0d cycles after",
+                     short_frame ? "SHORT_PREAMBLE" : "clean", k,
+                     rx_reset ? " with a receive-path reset" : "",
+                     status_reads ? "STATUS read" : "CODE written", lead + (rx_reset ? 4 : 2));
+    status_mask = (1 << AOA_ABORTED) | (short_frame ? (1 << AOA_SHORT_PREAMBLE) : angle_statuses());
+    item = env.schedule(frame, what, status_mask);
+    item.truth = 0;
+    env.read_reg(AOA_CODE_BASE + 12'(4 * w), old_word);
+    new_word = ~old_word;
+    end_cycle = longint'($floor((item.marker_end_phys - 64.0) / 128.0));
+
+    // from the clear on, the test alone drives the bus and watches irq
+    do @(env.vclk.cb); while (env.vclk.cb.cycle + apb_lead < end_cycle + k - 16);
+    env.irq_service = 0;
+    while (env.apb.busy) @(env.vclk.cb);
+    if (env.vctl.cb.irq === 1'b1) error($sformatf("%s: irq high before the clear", what));
+    irq_cycle = -1;
+    fork
+      begin
+        while (irq_cycle < 0) begin
+          @(env.vctl.cb);
+          if (env.vctl.cb.irq === 1'b1) irq_cycle = env.vclk.cb.cycle;
+        end
+      end
+    join_none
+    access_at(end_cycle + k, 1, AOA_CTRL, 0, unused, err, clear_cycle);
+    env.rx_enabled = 0;
+    if (err) error($sformatf("%s: the clear of RX_ENABLE gave PSLVERR", what));
+    if (rx_reset) raw_access(1, AOA_SOFT_RESET, 1 << AOA_SRST_RX, unused, err, waits);
+    if (lead) @(env.vapb.cb);
+
+    // accesses back to back until one write is taken, or until reads have passed the push
+    taken = 0;
+    while (!taken && cycles.size() < 1000 &&
+           !(status_reads && irq_cycle >= 0 && env.apb.last_access_cycle > irq_cycle + 1)) begin
+      if (status_reads) raw_access(0, AOA_STATUS, 0, data, err, waits);
+      else raw_access(1, AOA_CODE_BASE + 12'(4 * w), new_word, data, err, waits);
+      cycles.push_back(env.apb.last_access_cycle);
+      values.push_back(data);
+      refused.push_back(err);
+      taken = !status_reads && !err;
+    end
+    while (irq_cycle < 0 && env.vclk.cycle < clear_cycle + 1000) @(env.vclk.cb);
+    if (irq_cycle < 0) begin
+      error($sformatf("%s: no push within 1000 cycles of the clear", what));
+      env.irq_service = 1;
+      return;
+    end
+
+    // the push, serviced as the monitor would have done
+    push_cycle = irq_cycle - 1;
+    env.scoreboard.irq_pending = 1;
+    env.read_reg(AOA_IRQ_STATUS, data);
+    env.irq_seen |= data[3:0];
+    if (data[AOA_IRQ_PUSH]) env.push_seen(irq_cycle, 0);
+    if (data[AOA_IRQ_DROP]) env.push_seen(irq_cycle, 1);
+    env.scoreboard.irq_pending = 0;
+    env.write_reg(AOA_IRQ_STATUS, data & 32'hF);
+    env.wait_cycles(2);
+    env.irq_service = 1;
+    if (item.push_cycle != irq_cycle) begin
+      $display("%s: the push in cycle %0d was not this frame's, try not judged", what, push_cycle);
+      env.wait_frame_end(item, 700);
+      env.reader.collect(1, 2000, entries);
+      aborted = 1;
+      return;
+    end
+
+    // refused up to the push cycle, whose busy still holds the guard, and taken after it
+    foreach (cycles[i]) begin
+      bit guarded;
+      guarded = cycles[i] <= push_cycle;
+      if (status_reads) begin
+        if (refused[i] || values[i][AOA_STATUS_GUARD] != guarded ||
+            values[i][AOA_STATUS_IN_FLIGHT] != guarded)
+          error($sformatf("%s: STATUS 0x%08h (PSLVERR %0d) in cycle %0d, push in %0d", what,
+                          values[i], refused[i], cycles[i], push_cycle));
+        if (cycles[i] == push_cycle) status_push = 1;
+        if (cycles[i] == push_cycle + 1) status_after = 1;
+      end else begin
+        if (refused[i] != guarded)
+          error($sformatf("%s: CODE write in cycle %0d %s, push in %0d", what, cycles[i],
+                          refused[i] ? "refused" : "taken", push_cycle));
+        if (cycles[i] == push_cycle && refused[i]) probed_push = 1;
+        if (cycles[i] == push_cycle + 1 && !refused[i]) probed_after = 1;
+      end
+    end
+    if (!status_reads && !taken) error($sformatf("%s: no CODE write taken", what));
+    $display("%s: clear in cycle %0d, push in %0d, %0d accesses from %0d to %0d", what,
+             clear_cycle, push_cycle, cycles.size(), cycles[0], cycles[cycles.size()-1]);
+
+    // the taken write landed, and the old word goes back before the next frame
+    env.read_reg(AOA_CODE_BASE + 12'(4 * w), data);
+    if (data != (taken ? new_word : old_word))
+      error($sformatf("%s: CODE[%0d] reads 0x%08h after the writes", what, w, data));
+    if (taken) env.write_reg(AOA_CODE_BASE + 12'(4 * w), old_word);
+    if (short_frame) env.set_acq('h40, 3, 8, 'h80, 1);
+
+    // the entry against the model, which was given the old code
+    env.reader.collect(1, 2000, entries);
+    aborted = entries.size() > 0 && entries[0].status() == AOA_ABORTED;
+    if (aborted) aborted_ends++;
+    else own_ends++;
+  endtask
+endclass
