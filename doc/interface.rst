@@ -405,7 +405,7 @@ A pop in the same cycle frees its slot for that cycle's results.
 Registers
 ---------
 
-All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read and write, RO read only, WO write only (reads return 0) and W1C write 1 to clear. A value that spans several registers takes effect on the write of its last word. Reset values are in parentheses. The detection symbols M, the carrier-estimate symbols K, the minimum accumulated count, the guard and the search-back window take their reset value when written as zero, and Kacc = 0 means 1,024.
+All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read and write, RO read only, WO write only (reads return 0) and W1C write 1 to clear. A value that spans several registers takes effect on the write of its last word. Reset values are in parentheses. Bits outside the listed fields read 0, and writes to them are ignored. The detection symbols M, the carrier-estimate symbols K, the minimum accumulated count, the guard and the search-back window take their reset value when written as zero, and a read returns the 0 that was written. Kacc = 0 means 1,024.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +434,7 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x010
      - ``STATUS``
      - RO
-     - [2:0] acquisition state, [3] acquisition busy, [4] engine busy, [5] spectrum busy, [6] detector busy, [7] CIR readout busy, [8] TX pending, [9] TX active, [10] tracker busy, [11] code guard (code writes refused now)
+     - [2:0] acquisition state (0 idle, 1 search, 2 detected and estimating, 3 accumulating, 4 waiting for the engine), [3] acquisition busy, [4] engine busy, [5] spectrum busy, [6] detector busy, [7] CIR readout busy, [8] TX pending, [9] TX active, [10] tracker busy, [11] code guard (code writes refused now)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -474,7 +474,7 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x03C
      - ``RX_TAG``
      - RW
-     - [7:0] tag of the next RX result; a write loads the counter, a read returns the last value written
+     - [7:0] tag of the next RX result (0); a write loads the counter, a read returns the last value written
    * - 0x040
      - ``CODE_COMMIT``
      - WO
@@ -498,15 +498,15 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x060
      - ``TIME_SNAP_HI``
      - RO
-     - [7:0] bits 39:32 of the last capture
+     - [7:0] bits 39:32 of the last capture (0)
    * - 0x070
      - ``TX_TIME_LO``
      - RW
-     - launch time bits 31:0
+     - launch time bits 31:0 (0)
    * - 0x074
      - ``TX_TIME_HI``
      - RW
-     - [7:0] launch time bits 39:32
+     - [7:0] launch time bits 39:32 (0)
    * - 0x078
      - ``TX_REQ``
      - WO
@@ -538,23 +538,23 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x0A0
      - ``RNG_CMD``
      - RW
-     - [2:0] controller, [15:8] poll TX tag, [23:16] reply RX tag, [31:24] final TX tag
+     - [2:0] controller (0), [15:8] poll TX tag (0), [23:16] reply RX tag (0), [31:24] final TX tag (0)
    * - 0x0A4
      - ``RNG_RX1``
      - RW
-     - remote reception of the poll, bits 31:0
+     - remote reception of the poll, bits 31:0 (0)
    * - 0x0A8
      - ``RNG_TX2``
      - RW
-     - remote transmission of the reply, bits 31:0
+     - remote transmission of the reply, bits 31:0 (0)
    * - 0x0AC
      - ``RNG_RX3``
      - RW
-     - remote reception of the final, bits 31:0
+     - remote reception of the final, bits 31:0 (0)
    * - 0x0B0
      - ``RNG_HI``
      - RW
-     - [7:0] RX1 bits 39:32, [15:8] TX2 bits 39:32, [23:16] RX3 bits 39:32; the write issues the ranging command with the current Tp
+     - [7:0] RX1 bits 39:32 (0), [15:8] TX2 bits 39:32 (0), [23:16] RX3 bits 39:32 (0); the write issues the ranging command with the current Tp
    * - 0x0C0
      - ``FIFO_STATUS``
      - RO/W1C
@@ -566,7 +566,7 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x0E0
      - ``RX_PEAK``
      - RO
-     - [15:0] peak CIR magnitude of the last frame that reached the detector (magnitude bits 24:9), [16+log2N-1:16] its index
+     - [15:0] magnitude bits 24:9 of the peak CIR sample of the last frame that reached the detector (0), [16+log2N-1:16] its index (0)
    * - 0x0E4
      - ``RX_CFO``
      - RO
