@@ -259,7 +259,9 @@ with fine delay T[5:0]. ``dac_pulse_valid`` is high in that cycle if the
 chip is nonzero, and ``dac_pulse_neg`` gives its sign. Chip k is code chip
 k mod N/4, negated for the marker symbol (k ≥ P × N/4).
 ``dac_tx_active`` is high for the (P + 1) × N/2 cycles of the frame, and
-``dac_payload_start`` pulses in the cycle after it falls. Outside a frame
+``dac_payload_start`` pulses in the cycle after it falls. The payload-start
+cycle still counts as in flight: a request in it is refused with
+``TX_BUSY``, and STATUS[9] and the code guard are set. Outside a frame
 every DAC output is zero.
 
 The TX result follows the payload-start strobe with status ``OK`` and the
@@ -369,8 +371,8 @@ Results are 128-bit entries read through ``FIFO_DATA0`` to ``FIFO_DATA3``.
    * - RX
      - RX tag
      - T_rx (0 on error)
-     - first-path position p, unsigned, in units
-     - {2D[15:0], Kused[15:0]}
+     - first-path position p, unsigned, in units (0 on error)
+     - {2D[15:0], Kused[15:0]} (0 on error)
    * - TX
      - TX tag
      - T_tx (the requested T when refused or aborted)
@@ -634,6 +636,7 @@ AXI4-Stream port. The first beat is a header, marked by ``tuser[0]``, with
 the RX tag in ``tdata[7:0]``, the RX status in ``tdata[11:8]``, the CIR scale
 exponent E in ``tdata[20:16]``, the engine saturation flag in ``tdata[24]``,
 the accumulator saturation flag in ``tdata[25]`` and N in ``tdata[47:32]``.
+Every other bit of the header is 0.
 E is a 5-bit two's complement number, and a 16-bit stream sample times
 2^(E + 8) is the circular correlation of the accumulator words with the
 zero-stuffed code. The accumulator saturation flag is bit 19 of the RX
