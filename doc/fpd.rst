@@ -56,10 +56,12 @@ done is ignored, and the third read of the next run waits until it is free.
 A pulse whose sidelobes reach the threshold can make the fine grid take a
 sidelobe, because a sidelobe is a local maximum on the grid although it is
 none at the sample rate. The peak fraction must therefore stay above the
-sidelobe level of the CIR. With the testbench's windowed-sinc pulse the
-first sidelobe is about 13 dB below the main lobe, but against a peak
-sample half a sample off the main lobe it sits near a quarter of the peak,
-so it takes a fraction of 0x50 (5/16) to keep it out.
+sidelobe level of the CIR. With the windowed-sinc pulse of the detector's
+unit testbench, which is its own and not the Gaussian chip pulse of the
+channel model behind the accuracy target, the first sidelobe is about
+13 dB below the main lobe, but against a peak sample half a sample off the
+main lobe it sits near a quarter of the peak, so it takes a fraction of
+0x50 (5/16) to keep it out.
 
 Outputs
 -------
