@@ -259,7 +259,9 @@ with fine delay T[5:0]. ``dac_pulse_valid`` is high in that cycle if the
 chip is nonzero, and ``dac_pulse_neg`` gives its sign. Chip k is code chip
 k mod N/4, negated for the marker symbol (k ≥ P × N/4).
 ``dac_tx_active`` is high for the (P + 1) × N/2 cycles of the frame, and
-``dac_payload_start`` pulses in the cycle after it falls. Outside a frame
+``dac_payload_start`` pulses in the cycle after it falls. The payload-start
+cycle still counts as in flight: a request in it is refused with
+``TX_BUSY``, and STATUS[9] and the code guard are set. Outside a frame
 every DAC output is zero.
 
 The TX result follows the payload-start strobe with status ``OK`` and the
@@ -369,8 +371,8 @@ Results are 128-bit entries read through ``FIFO_DATA0`` to ``FIFO_DATA3``.
    * - RX
      - RX tag
      - T_rx (0 on error)
-     - first-path position p, unsigned, in units
-     - {2D[15:0], Kused[15:0]}
+     - first-path position p, unsigned, in units (0 on error)
+     - {2D[15:0], Kused[15:0]} (0 on error)
    * - TX
      - TX tag
      - T_tx (the requested T when refused or aborted)
@@ -405,7 +407,7 @@ A pop in the same cycle frees its slot for that cycle's results.
 Registers
 ---------
 
-All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read and write, RO read only, WO write only (reads return 0) and W1C write 1 to clear. A value that spans several registers takes effect on the write of its last word. Reset values are in parentheses. The detection symbols M, the carrier-estimate symbols K, the minimum accumulated count, the guard and the search-back window take their reset value when written as zero, and Kacc = 0 means 1,024.
+All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read and write, RO read only, WO write only (reads return 0) and W1C write 1 to clear. A value that spans several registers takes effect on the write of its last word. Reset values are in parentheses. Bits outside the listed fields read 0, and writes to them are ignored. The detection symbols M, the carrier-estimate symbols K, the minimum accumulated count, the guard and the search-back window take their reset value when written as zero, and a read returns the 0 that was written. Kacc = 0 means 1,024.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +436,7 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x010
      - ``STATUS``
      - RO
-     - [2:0] acquisition state, [3] acquisition busy, [4] engine busy (a frame in the engine, and the cycle after, in which it hands the CIR to the detector), [5] spectrum busy, [6] detector busy, [7] CIR readout busy (with CIR_CAPTURE set, from the detector's run of a frame through its RX result to the last beat of its packet), [8] TX pending, [9] TX active, [10] tracker busy, [11] code guard (code writes refused now)
+     - [2:0] acquisition state (0 idle, 1 search, 2 detected and estimating, 3 accumulating, 4 waiting for the engine), [3] acquisition busy, [4] engine busy (a frame in the engine, and the cycle after, in which it hands the CIR to the detector), [5] spectrum busy, [6] detector busy, [7] CIR readout busy (with CIR_CAPTURE set, from the detector's run of a frame through its RX result to the last beat of its packet), [8] TX pending, [9] TX active, [10] tracker busy, [11] code guard (code writes refused now)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -474,7 +476,7 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x03C
      - ``RX_TAG``
      - RW
-     - [7:0] tag of the next RX result; a write loads the counter, a read returns the last value written
+     - [7:0] tag of the next RX result (0); a write loads the counter, a read returns the last value written
    * - 0x040
      - ``CODE_COMMIT``
      - WO
@@ -498,15 +500,15 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x060
      - ``TIME_SNAP_HI``
      - RO
-     - [7:0] bits 39:32 of the last capture
+     - [7:0] bits 39:32 of the last capture (0)
    * - 0x070
      - ``TX_TIME_LO``
      - RW
-     - launch time bits 31:0
+     - launch time bits 31:0 (0)
    * - 0x074
      - ``TX_TIME_HI``
      - RW
-     - [7:0] launch time bits 39:32
+     - [7:0] launch time bits 39:32 (0)
    * - 0x078
      - ``TX_REQ``
      - WO
@@ -538,23 +540,23 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x0A0
      - ``RNG_CMD``
      - RW
-     - [2:0] controller, [15:8] poll TX tag, [23:16] reply RX tag, [31:24] final TX tag
+     - [2:0] controller (0), [15:8] poll TX tag (0), [23:16] reply RX tag (0), [31:24] final TX tag (0)
    * - 0x0A4
      - ``RNG_RX1``
      - RW
-     - remote reception of the poll, bits 31:0
+     - remote reception of the poll, bits 31:0 (0)
    * - 0x0A8
      - ``RNG_TX2``
      - RW
-     - remote transmission of the reply, bits 31:0
+     - remote transmission of the reply, bits 31:0 (0)
    * - 0x0AC
      - ``RNG_RX3``
      - RW
-     - remote reception of the final, bits 31:0
+     - remote reception of the final, bits 31:0 (0)
    * - 0x0B0
      - ``RNG_HI``
      - RW
-     - [7:0] RX1 bits 39:32, [15:8] TX2 bits 39:32, [23:16] RX3 bits 39:32; the write issues the ranging command with the current Tp
+     - [7:0] RX1 bits 39:32 (0), [15:8] TX2 bits 39:32 (0), [23:16] RX3 bits 39:32 (0); the write issues the ranging command with the current Tp
    * - 0x0C0
      - ``FIFO_STATUS``
      - RO/W1C
@@ -566,7 +568,7 @@ All registers are 32 bits wide at byte offsets of ``paddr[11:0]``. RW is read an
    * - 0x0E0
      - ``RX_PEAK``
      - RO
-     - [15:0] peak CIR magnitude of the last frame that reached the detector (magnitude bits 24:9), [16+log2N-1:16] its index
+     - [15:0] magnitude bits 24:9 of the peak CIR sample of the last frame that reached the detector (0), [16+log2N-1:16] its index (0)
    * - 0x0E4
      - ``RX_CFO``
      - RO
@@ -641,6 +643,7 @@ AXI4-Stream port. The first beat is a header, marked by ``tuser[0]``, with
 the RX tag in ``tdata[7:0]``, the RX status in ``tdata[11:8]``, the CIR scale
 exponent E in ``tdata[20:16]``, the engine saturation flag in ``tdata[24]``,
 the accumulator saturation flag in ``tdata[25]`` and N in ``tdata[47:32]``.
+Every other bit of the header is 0.
 E is a 5-bit two's complement number, and a 16-bit stream sample times
 2^(E + 8) is the circular correlation of the accumulator words with the
 zero-stuffed code. The accumulator saturation flag is bit 19 of the RX
