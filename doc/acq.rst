@@ -415,12 +415,15 @@ Latencies and overhead
    * - Marker start to ``acq_frame_done`` of an OK frame
      - D/2 − G'/2 + 8 cycles (578 at N = 1,024 and 194 at N = 256 with the default guard)
    * - Preamble symbols spent before grid symbol 0
-     - M + K + 2, which is 13 with the defaults
+     - at least M + K + 1 (12 with the defaults), usually M + K + 2 (13)
 
-The overhead means that a frame must carry 13 more preamble symbols than it
-accumulates. With the specification's longest preamble of 1,024 symbols and
-the marker timeout of 1,024 tracked symbols, at most 1,011 symbols are
-accumulated, so a Kacc of 1,024 ends on the marker.
+The count is M + K + 1 when the first, partial preamble symbol counts
+towards detection. A clean frame that starts a few samples from the edge of
+a detection window spends M + K + 3, and detection in noise can take longer
+still. So a frame must carry at least 12 more preamble symbols than it
+accumulates, and usually 13. With the specification's longest preamble of
+1,024 symbols, at most 1,012 symbols are accumulated, so a Kacc of 1,024
+ends on the marker.
 
 Limits
 ------

@@ -179,10 +179,14 @@ response, the first-path detector finds the leading edge, and the timestamp
 unit pushes an RX result.
 
 A frame must carry more preamble symbols than it accumulates, because
-acquisition spends M + K + 2 preamble symbols (13 with the default M = 3
-and K = 8) on detection, the carrier estimate and the NCO update before the
-first accumulated symbol. A preamble of P symbols therefore gives at most
-P − (M + K + 2) accumulated symbols, and a larger Kacc ends on the marker.
+acquisition spends preamble symbols on detection, the carrier estimate and
+the NCO update before the first accumulated symbol. It spends M + K + 1 of
+them (12 with the default M = 3 and K = 8) when the first, partial preamble
+symbol counts towards detection, and usually M + K + 2. A frame that starts
+close to the edge of a detection window, or whose detection needs more
+windows in noise, spends more. A preamble of P symbols therefore gives at
+most P − (M + K + 1) accumulated symbols, and a larger Kacc ends on the
+marker.
 The guard G is at most N/4 samples; a larger setting is taken as N/4.
 
 Every frame that passes detection produces exactly one RX result. Its tag

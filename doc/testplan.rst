@@ -371,7 +371,7 @@ solver of the coverage simulator handles neither.
      - Drawn once per run and written again after every ``rst_n``: front-end
        gain 0x30 to 0x60, M of 2 to 4, K of 6 to 10, guard N/16 to N/4,
        noise factor 0x30 to 0x80, peak fraction 0x20 to 0x50, search-back
-       window N/16 to N/4 and a turnaround of 16 to 200 cycles. M + K + 2
+       window N/16 to N/4 and a turnaround of 16 to 200 cycles. M + K + 3
        stays within the 20 spare symbols of a reply, and the peak fraction
        above the code's sidelobes.
    * - ``sfu_reset_item``
