@@ -624,6 +624,13 @@ When requests meet
      - Commands already issued keep the Tp they were issued with.
    * - Ranging command for a controller whose update is in flight
      - It waits for that update and sees its result.
+   * - ``TRK_ALPHA``, ``TRK_BETA`` or ``TRK_DT_LIMIT`` written while ranging
+       commands are in flight
+     - The order is free for a command whose write of ``RNG_HI`` completed
+       less than 97 cycles before the write of the register: it may use the
+       old or the new value of each register. A command written 97 cycles or
+       more before uses the old value, and one written after the register the
+       new. A prediction request uses none of them.
 
 CIR readout
 -----------

@@ -183,9 +183,17 @@ Configuration
 
 ``cfg_trk_dt_limit`` is used by the front stage in cycles 3 to 5 after the
 transfer, ``cfg_trk_beta`` when the division is handed to the pool and
-``cfg_trk_alpha`` in the issue cycle.
-The host changes them only while ``trk_busy`` is low. ``trk_busy`` is high
-while any command is in the front stage, a slot, the loop or the tail.
+``cfg_trk_alpha`` in the issue cycle. For a range update that is 47, 50 and
+97 cycles after the host's write of ``RNG_HI`` completes, whatever commands
+wait ahead of it: the ranging unit hands an OK command over 44 cycles after
+the write, and because it takes at most one command every ten cycles,
+neither the pool nor the commands ahead delay the division or the issue of
+an update. A prediction request uses none of the three. The host therefore
+changes them at least 97 cycles after its last write of ``RNG_HI``
+completes, for example once the RANGE result of that command is in the
+FIFO. ``trk_busy`` is high while any command is in the front stage, a slot,
+the loop or the tail, and does not cover a command still in the ranging
+unit.
 
 Latency
 -------
