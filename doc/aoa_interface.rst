@@ -659,6 +659,8 @@ When requests meet
        written value.
    * - Calibration start and the push of a frame that would be counted
      - The frame is not counted.
+   * - Calibration abort and the push of a frame that would be counted
+     - The sequence stops and the frame is not counted.
    * - Code write while the receiver is enabled or a frame is in flight
      - Refused with ``pslverr``.
    * - ``ANGLE_CFG``, ``SPAN``, ``OFFSET`` or the table written in the
