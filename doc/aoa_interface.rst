@@ -171,12 +171,18 @@ sliding correlator is compared with the noise floor, and the frame is
 detected after M symbols in a row above the threshold at the same chip
 phase, within one chip. Detection fixes the aligned position A, the sample
 at which a symbol starts for the strongest chip phase. A lies on the chip
-grid of the receiver's own symbol count, as in the baseband, so a single
-path arrives 0 to 3 samples after A (plus the drift before the slips
-start), and its tap at the marker period lies between 3W/4 − 1 and
-3W/4 + 4. The chip phase is then
-tracked within one chip per symbol, and a tracked magnitude at or below the
-threshold in two symbols in a row ends the frame with ``LOST_LOCK``.
+grid of the receiver's own symbol count, as in the baseband, so the sample
+nearest the peak of a single path is 0 to 3 samples after A (plus the drift
+before the slips start). The window moves in whole samples and lags a
+drifting path by up to half a sample between slips, so the path lies
+between 3W/4 − 1 and 3W/4 + 4 in the window, plus that drift. The leading
+edge of E at the default peak fraction lies up to about 1.5 samples before
+the peak of a 500 MHz pulse, so the first-path tap at the marker period
+lies between 3W/4 − 2 and 3W/4 + 4 (3W/4 − 1 and up with the testbench's
+Gaussian pulse, whose edge lies less than a sample before its peak). The
+chip phase is then tracked within one chip per symbol, and a tracked
+magnitude at or below the threshold in two symbols in a row ends the frame
+with ``LOST_LOCK``.
 
 The window base of the first period is b_0 = A − 3W/4 + jN for the
 smallest j that leaves time to start it after detection. Period s then
@@ -685,8 +691,10 @@ Limits
   symbols gives between P − M − 3 and P − M + 1 summed periods, the marker
   period included. The marker can be found only after the estimate, so P
   must exceed M + K + 3.
-* A path more than 3W/4 samples before the strongest path falls outside the
-  window.
+* A path more than 3W/4 − 1 samples before the strongest path can fall
+  outside the window, and one more than 3W/4 + 4 samples before always does,
+  give or take the drift before the slips start, because the strongest path
+  lies between 3W/4 − 1 and 3W/4 + 4 in the window.
 * The first path is the leading edge of E. With a first path 6 dB below a
   reflection 2 samples later, E often rises through the first path, and the
   phase at the leading edge then mixes both paths. The error this leaves

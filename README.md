@@ -385,9 +385,13 @@ Angle-of-arrival block:
 - Hold at the fast corner after layout is +15.4 ps (`make pnr-aoa`), under
   the 20 ps margin that the hold repair aims for.
 - The window's aligned position lies on the chip grid, so a single path
-  sits 0 to 3 samples late in the window (taps 3W/4 − 1 to 3W/4 + 4). At
-  W = 16 a reflection more than about W/4 − 4 samples after the first path
-  then falls outside the window.
+  sits 0 to 3 samples late in the window, to the nearest sample, and the
+  window lags a drifting path by up to half a sample between slips. Its
+  first-path tap lies between 3W/4 − 2 and 3W/4 + 4 (3W/4 − 1 and up with
+  the testbench's Gaussian pulse), because the leading edge of E lies up to
+  about 1.5 samples before the peak of a 500 MHz pulse. At W = 16 a
+  reflection more than about W/4 − 4 samples after the first path then
+  falls outside the window.
 - The reference model takes the base time, S, d and s_e from the block's
   own entry, so the testbench checks those four against bounds (the
   first-path tap within the placement above, d as described above, S and
