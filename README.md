@@ -182,29 +182,29 @@ accumulator) unless a size is given.
 | Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % of 4,205 lines, 99.7 % of 1,275 branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
-| Setup at the slow corner, 2.0 ns, synthesis | met | met by 97 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
-| Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +182.4 ps and hold +46.2 ps, BC setup +840.4 ps and hold +8.7 ps, no unrouted net, no router DRC | `make pnr` |
+| Setup at the slow corner, 2.0 ns, synthesis | met | met by 82 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
+| Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +84.5 ps and hold +40.6 ps, BC setup +686.5 ps and hold +15.0 ps, no unrouted net, no router DRC | `make pnr` |
 | Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked, on the layout of the RTL before the front end's DC removal and timebase moved into modules of their own; no answer within the budget on the current layout (see the known issues) | `make pnr` |
-| Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized netlist of the current RTL | `make gl-exchange`, `make gl-reset` |
+| Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist of the current RTL | `make gl-exchange`, `make gl-reset` |
 
-`make synth` gives 285,445 cells, 68,879 of them registers, and
-55,775 µm², with 37 macros (36 register files for the accumulator, the FFT
+`make synth` gives 285,546 cells, 68,880 of them registers, and
+55,770 µm², with 37 macros (36 register files for the accumulator, the FFT
 memory and the code spectrum, and one one-port RAM for the delay buffer).
 Its second run keeps the unit borders and builds the units in place, which
-gives these figures per unit (288,563 cells in all, area with the macros):
+gives these figures per unit (289,831 cells in all, area with the macros):
 
 | Unit | Cells | Area (µm²) |
 |---|---|---|
-| `sfu_fe` | 7,968 | 1,218.0 |
-| `sfu_acq` | 57,156 | 16,434.5 |
-| `sfu_fft` | 89,191 | 17,617.8 |
-| `sfu_fpd` | 35,115 | 5,425.0 |
-| `sfu_tsu` | 11,113 | 1,885.5 |
-| `sfu_rng` | 21,821 | 3,449.7 |
-| `sfu_trk` | 45,415 | 7,003.6 |
-| `sfu_host` | 20,771 | 3,067.8 |
+| `sfu_fe` | 7,998 | 1,218.4 |
+| `sfu_acq` | 57,757 | 16,427.9 |
+| `sfu_fft` | 89,243 | 17,621.3 |
+| `sfu_fpd` | 35,118 | 5,427.2 |
+| `sfu_tsu` | 11,092 | 1,883.6 |
+| `sfu_rng` | 21,860 | 3,449.1 |
+| `sfu_trk` | 45,990 | 7,014.7 |
+| `sfu_host` | 20,760 | 3,065.9 |
 
-The routed block has 338,663 standard cells in 48,504 µm² of cell area and
+The routed block has 340,652 standard cells in 48,567 µm² of cell area and
 37 macros in 11,220 µm², in a core of 139,879 µm² (`make pnr`). It was laid
 out whole, with hold repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN` in
 `syn/config.mk`), because an earlier layout without that margin missed hold
@@ -284,16 +284,18 @@ Ranging baseband:
   correspondence by 4-step induction with a 5-cycle base case), and
   `sfu_acq_cfo`'s logic is unchanged. The gate-level exchange and the start
   from unknown values pass on the new synthesized netlist.
-- Synthesis meets 2.0 ns by 97 ps by its layout estimate, short of the
+- Synthesis meets 2.0 ns by 82 ps by its layout estimate, short of the
   200 ps that was aimed for to leave room for layout (`make synth`), and
-  the routed block closes with 182.4 ps at the slow corner (`make pnr`).
-  The latest paths of this build by the estimate are the carrier loop's
-  CORDIC (97 ps) and the tracker's issue logic (103 ps); before repair the
-  tracker's rate adder misses by 45.6 ps. For release 1.0 the front end's
-  DC loop, the derotator's high partial products, the transmit flags at
-  `prdata` and the result FIFO's writes were also under 200 ps. The figures
-  move by 50 to 100 ps from one build to the next.
-- Hold at the fast corner after layout is +8.7 ps (`make pnr`), with hold
+  the routed block closes with 84.5 ps at the slow corner (`make pnr`).
+  The latest paths of this build by the estimate are the fan-out of the
+  detector's interpolator valid flag and edge index into its coefficient
+  rows and sample registers (82 to 102 ps) and acquisition's b0 time
+  (109 ps); before repair the tracker's rate adder misses by 45.6 ps. For
+  release 1.0 the front end's DC loop, the derotator's high partial
+  products, the transmit flags at `prdata` and the result FIFO's writes
+  were also under 200 ps. The figures move by 50 to 100 ps from one build
+  to the next.
+- Hold at the fast corner after layout is +15.0 ps (`make pnr`), with hold
   repaired to a 20 ps margin. Without the margin an earlier build ended at
   −2.6 ps, on the write data of a code-spectrum register file.
 - The equivalence job runs with the checker's glitch rule on clocks and
@@ -346,7 +348,28 @@ Ranging baseband:
   regression, but the coverage step builds them only with `--all`, because
   the top-level build alone takes about 3.4 CPU-minutes there. Measured
   alone, they covered every line and branch of both wrappers in their
-  builds.
+  builds. The macro models were also faulted by hand in a scratch copy:
+  `exchange_basic_default_macros` failed when any macro group read x, zero
+  or the word at the next address, but not when the engine memory, the
+  code spectrum or the delay buffer returned every bit inverted or one low
+  bit flipped, because that test checks timestamps and ranges and not the
+  CIR samples.
+- The timestamp unit holds one frame at a time. If acquisition finished a
+  new frame while the previous one was still in the detector, the unit
+  would restart its wait for the new frame, the old path would go out with
+  the new frame's base and tag, and the readout's hand-over claim of the
+  old frame would hold the code guard until a receive-path reset or
+  `CIR_CAPTURE` cleared. We reasoned that no frame can do this: a new
+  search needs two detection windows after `acq_frame_done`, then at
+  least one estimate symbol, one accumulated symbol, the marker symbol and
+  the marker's decision, over 800 cycles at N = 256, while the previous
+  frame's RX result comes about 530 cycles after its `acq_frame_done` at
+  N = 256 and 1,700 at N = 1,024 (from the `rx_latency_*` figures). No run
+  or proof checks it.
+- At N = 256 with the acquisition bench's noise raised to the level of
+  `acq_n1024_long` (`+NOISE=25`), one of ten long frames lost lock around
+  symbol 670, which the lost-lock rule allows at a quarter of the chips per
+  symbol. `acq_n256_long` runs at the bench's default noise.
 
 Angle-of-arrival block:
 
@@ -414,7 +437,9 @@ Angle-of-arrival block:
   tap to lie at most 1.5 samples before the truth. The leading-edge rule can
   take a tap just past that when E barely crosses the threshold (1.52 in
   one accuracy frame, matching the model), so the accuracy test checks the
-  angle alone against the channel.
+  angle alone against the channel. The scoreboard also bounds the tap from
+  3W/4 − 1 to 3W/4 + 4, which holds for the testbench's Gaussian pulse. A
+  500 MHz pulse can give 3W/4 − 2, which the scoreboard would flag.
 - The angle block's proofs run at N = 256 and W = 16 only. The adder runs,
   the cross products and the angle unit are proved to a bound (262, 240 and
   100 cycles), the sums only at fixed tap values and the shortest spacing of
