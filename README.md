@@ -184,7 +184,7 @@ accumulator) unless a size is given.
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 82 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +84.5 ps and hold +40.6 ps, BC setup +686.5 ps and hold +15.0 ps, no unrouted net, no router DRC | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked, on the layout of the RTL before the front end's DC removal and timebase moved into modules of their own; no answer within the budget on the current layout (see the known issues) | `make pnr` |
+| Routed netlist equal to the RTL | proved | proved on the current layout in 33 minutes on four threads, with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked | `make pnr` |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist of the current RTL | `make gl-exchange`, `make gl-reset` |
 
 `make synth` gives 285,546 cells, 68,880 of them registers, and
@@ -272,18 +272,6 @@ lines of that run.
 
 Ranging baseband:
 
-- `make pnr` was rerun on the current RTL and meets at both corners, but
-  the proof that its routed netlist equals that RTL gave no answer: two
-  compare points were still undecided when its two-hour budget ran out, on
-  three threads of a busy machine (`tools/logs/signoff.txt`). The last
-  completed proof is of the layout of the RTL before two changes that the
-  angle-of-arrival block needed: the front end's DC removal and timebase
-  moved out of `sfu_fe` into `sfu_fe_dc` and `sfu_fe_timebase`, and
-  `sfu_acq_cfo` gained four outputs that `sfu_acq` leaves unconnected. The
-  new `sfu_fe` was proved equal to the old one cycle for cycle (register
-  correspondence by 4-step induction with a 5-cycle base case), and
-  `sfu_acq_cfo`'s logic is unchanged. The gate-level exchange and the start
-  from unknown values pass on the new synthesized netlist.
 - Synthesis meets 2.0 ns by 82 ps by its layout estimate, short of the
   200 ps that was aimed for to leave room for layout (`make synth`), and
   the routed block closes with 84.5 ps at the slow corner (`make pnr`).
