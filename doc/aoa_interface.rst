@@ -636,7 +636,8 @@ code guard. A refused read returns 0. The guard is set while ``RX_ENABLE``
 is set and while a frame is in flight, from detection until its result is
 pushed, the push cycle included, because the frame's acquisition and its
 sums depend on the code. It is taken in the access cycle of the write, so
-with ``RX_ENABLE`` clear a write in the cycle after the push is taken. ``STATUS`` shows the guard of its own access cycle.
+with ``RX_ENABLE`` clear a write in the cycle after the push is taken.
+``STATUS`` shows the guard of its own access cycle.
 
 ``pstrb`` is honoured per byte for RW registers, the table and the code,
 and a write-1-to-clear bit of ``IRQ_STATUS`` is cleared only with the
