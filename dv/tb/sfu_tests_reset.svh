@@ -756,6 +756,11 @@ class sfu_test_code_guard extends sfu_test_reset_base;
     wait_status_set(STATUS_FPD_BUSY_BIT, 4000, "detector", seen_bit);
     refused(1 << STATUS_FPD_BUSY_BIT, 1, "frame in the detector");
     wait_status_set(STATUS_READOUT_BUSY_BIT, 2000, "CIR readout", seen_bit);
+
+    // STATUS[7] rises with the detector's run, so we wait for the detector to
+    // finish and the held packet to start before the readout case
+    env.wait_status_clear(1 << STATUS_FPD_BUSY_BIT, 4000, "detector");
+    env.wait_cycles(20);
     refused(1 << STATUS_READOUT_BUSY_BIT, 1, "CIR packet stalled");
     collect(1, 2000, results);
     env.axis.hold = 0;
