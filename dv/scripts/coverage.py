@@ -50,6 +50,19 @@ SFU_UNIT_RUNS = [
     "fpd_interp_unit_n256",
     "tsu_unit_1024",
 ]
+# Baseband runs of the kept builds left out unless --all is given. --gain on a whole run of
+# the selection showed that together they reach no point that the other runs miss, and they
+# cost 25.5 of its CPU-minutes, random_default about 14 of them.
+SFU_RUNS_LEFT_OUT = [
+    "random_default", "code_guard_handover_default", "accuracy_short_default", "tx_exact_default",
+    "exchange_ppm_n256_acc256", "code_guard_handover_n256", "cir_readout_default",
+    "tx_launch_n256_all_fine", "code_guard_default", "cir_model_default", "rx_latency_default",
+    "exchange_ppm_n256", "interleaved_n256", "first_path_weak_n256_s5",
+    "predict_latency_n256_one_ctrl", "predict_latency_n256", "predict_latency_n256_fast",
+    "cir_readout_n256", "rx_latency_n256", "cir_model_n256_30db", "exchange_basic_n256",
+    "exchange_basic_n256_random_init", "exchange_basic_n256_c1", "timebase_n256",
+    "timebase_n256_random_init", "fe_unit", "reg_access_n256",
+]
 # Builds of the angle-of-arrival block made unless --all is given, by top and parameter set:
 # the two top-level builds that most tests use, the default build, the one build with three
 # multipliers, and the one set of each unit bench that reaches lines the top level does not.
@@ -808,6 +821,8 @@ def main():
         files, sources, params, plusargs = split_words(run["words"])
         key = (run["top"], tuple(files), tuple(sources), tuple(sorted(params)))
         if not args.all and MACRO_LIST in run["words"]:
+            continue
+        if not args.all and run["name"] in SFU_RUNS_LEFT_OUT:
             continue
         if not args.all and run["group"] == "top" and key[3] not in TOP_SETS:
             continue
