@@ -76,6 +76,16 @@ properties), and the cut saves 43.3 of the baseband's 81.8 CPU-minutes.
 The sets of the angle-of-arrival block are listed in its own section
 below. Each of its 14 builds reaches points that no other build reaches.
 
+Within the kept baseband builds, 27 runs (``SFU_RUNS_LEFT_OUT``, among them
+``random_default``) together reach no point that the other runs miss, by
+``--gain`` on a whole ``make coverage`` of the current tree, where they
+took 25.5 CPU-minutes. They are made only with ``--all``. The remaining
+runs (``--block sfu``) gave the same figures to the point (4,199 of 4,210
+lines, 1,273 of 1,277 branches, 493 bins and 16 cover properties) in 29.3
+CPU-minutes and 5.5 minutes of wall time on 8 jobs, against 52.1
+CPU-minutes before the cut. All of these runs still pass in the
+regression.
+
 The two runs built with ``SFU_ASAP7_MACROS`` and the macro models
 (``rtl/macro_models.f``), ``fe_unit_macros`` and
 ``exchange_basic_default_macros``, are made only with ``--all``, so the

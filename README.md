@@ -132,12 +132,16 @@ The test command is `make check`, which runs lint, the elaboration check,
 the register-header check, the model self-test, the formal proofs, the
 mutants, coverage and every unit and top-level run, and closes with
 `N passed, N failed`. The CI entry `.ci/run` installs what is missing and
-calls it. Its jobs follow `nproc`. A whole run took 55 minutes of wall time
-on 8 cores and 187 CPU-minutes, of which coverage took 91 (49 for the
-baseband, 42 for the angle-of-arrival block), the mutants 1,112 s and the
-proofs 461 s of wall time. That is a little above the 180 CPU-minutes that
-keep a two-core machine inside two hours, and that run had other jobs on
-the machine beside it.
+calls it. Its jobs follow `nproc`. The last whole run took 64 minutes of
+wall time on 8 cores and 217 CPU-minutes, of which coverage took 100 (56
+for the baseband, 45 for the angle-of-arrival block), the mutants 1,276 s
+and the proofs 538 s of wall time. A four-thread equivalence proof shared
+the machine for its first 18 minutes. That is above the 180 CPU-minutes
+that keep a two-core machine inside two hours. Coverage has since left out
+27 baseband runs that add no point, which cut its baseband share from 52.1
+to 29.3 CPU-minutes (`python3 dv/scripts/coverage.py --block sfu`), so
+by that run's figures a whole run would take about 190 CPU-minutes, still
+above the aim. No whole run was made after the cut.
 
 | Target | What it runs |
 |---|---|
@@ -322,13 +326,21 @@ Ranging baseband:
 - `make coverage` builds only the parameter sets that reach a point no
   other set reaches (three top-level sets and nine unit runs of the
   baseband, 14 builds of the angle-of-arrival block), and
-  `python3 dv/scripts/coverage.py --all` builds every set. The step took
-  91 CPU-minutes in the CI run, the largest share of it, and
-  `random_default` alone takes about 14. Five of the block's builds exist
-  only to hit the N × W cells of its build covergroup, at about 11
-  CPU-minutes. Runs in the coverage simulator get twice the wall-clock
+  `python3 dv/scripts/coverage.py --all` builds every set. Within the
+  kept baseband builds, 27 runs that together reach no point the others
+  miss, `random_default` among them, are made only with `--all`. The step
+  then takes about 74 CPU-minutes (29.3 for the baseband with
+  `--block sfu`, and 44.5 for the angle-of-arrival block in the last whole
+  `make coverage`), still the largest share of the CI run. Five of the
+  block's builds exist only to hit the N × W cells of its build
+  covergroup, at about 11 CPU-minutes. Runs in the coverage simulator get twice the wall-clock
   limit of their list line, because `random_default` once reached that
   limit on a busy machine.
+- A whole `make check` took 217 CPU-minutes in the last CI run, about 190
+  after the coverage cut by that run's figures, against the 180 that keep
+  a two-core machine inside the CI's two hours. The largest shares are
+  coverage (about 74), the regression runs (about 60) and the mutants and
+  proofs (about 50).
 - The baseband's coverage figure counts the flop branch of the RAM
   wrappers, not the macro branch that synthesis, layout and equivalence
   build. The two runs with `SFU_ASAP7_MACROS` and the macro models
