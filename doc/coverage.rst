@@ -244,8 +244,8 @@ matches no coverage point is reported so that it can be removed.
 Figures
 -------
 
-The baseband's figures below were measured by ``make coverage`` on two
-jobs, with the exclusions above. Each cell gives the
+The baseband's figures below were measured by ``coverage.py --block sfu``
+on the current selection, with the exclusions above. Each cell gives the
 covered count over the total.
 
 .. list-table::
@@ -271,8 +271,8 @@ covered count over the total.
      - 608 / 608 (100 %)
      - 175 / 176 (99.4 %)
    * - host
-     - 528 / 529 (99.8 %)
-     - 167 / 168 (99.4 %)
+     - 533 / 534 (99.8 %)
+     - 169 / 170 (99.4 %)
    * - rng
      - 143 / 143 (100 %)
      - 73 / 73 (100 %)
@@ -286,8 +286,8 @@ covered count over the total.
      - 2 / 2 (100 %)
      - 4 / 4 (100 %)
    * - Total
-     - 4,194 / 4,205 (99.7 %)
-     - 1,271 / 1,275 (99.7 %)
+     - 4,199 / 4,210 (99.7 %)
+     - 1,273 / 1,277 (99.7 %)
 
 Every one of the 493 covergroup bins and of the 16 cover properties of the
 checkers was hit, so ``dv/coverage/unhit_bins.txt`` holds no entry.

@@ -183,7 +183,7 @@ accumulator) unless a size is given.
 | RX timestamp after the last preamble symbol, accumulation ended by the marker | ≤ 3,000 cycles | 2,272 cycles (721 at N = 256, 1,184 at 512) | `make test` (`rx_latency_*`) |
 | TX start at the programmed sample and fine-delay code | exact | exact for all 128 lane and fine-code pairs, across a time wrap | `make test` (`tx_exact_default`) |
 | Predicted range after the remote timestamps are written, every command of a burst | ≤ 200 cycles | 128 cycles | `make test` (`predict_latency_*`) |
-| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % of 4,205 lines, 99.7 % of 1,275 branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
+| Line and branch coverage of `rtl/`, covergroup bins | ≥ 90 %, every bin | 99.7 % of 4,210 lines, 99.7 % of 1,277 branches, 493 of 493 covergroup bins and 16 of 16 cover properties | `make coverage` |
 | Mutants killed or proved equivalent | every one, at most two waived | 38 rows: 29 killed, 9 proved equivalent, none waived | `make mutants` |
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 82 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
