@@ -41,7 +41,7 @@ CHECK_STEPS := --step lint='$(MAKE) -s lint' --step elab='$(MAKE) -s elab' $(TES
   --step coverage='$(MAKE) -s coverage'
 
 .PHONY: all check accuracy accuracy-aoa accuracy-aoa-two-path coverage coverage-aoa formal mutants lint lint-verilator lint-slang \
-  lint-aoa test test-unit test-top test-aoa elab elab-aoa elab-aoa-refused synth pnr equiv equiv-routed gl-exchange \
+  lint-aoa test test-unit test-top test-aoa elab elab-aoa elab-aoa-refused synth synth-top pnr pnr-top equiv equiv-routed gl-exchange \
   gl-reset synth-aoa pnr-aoa equiv-aoa equiv-aoa-routed gl-aoa gl-aoa-reset clean
 
 all: lint elab test
@@ -139,28 +139,49 @@ elab-aoa:
 elab-aoa-refused:
 	$(ELAB_REFUSED) $(AOA_F) sfu_aoa $(AOA_REFUSED_REASON) $(AOA_REFUSED_PARAMS)
 
+# Synthesis and layout take both blocks. Each block runs every step even when
+# the other fails, and the target fails when either does.
 synth:
+	@status=0; \
+	$(MAKE) synth-top || status=1; \
+	$(MAKE) synth-aoa || status=1; \
+	exit $$status
+
+pnr:
+	@status=0; \
+	$(MAKE) pnr-top || { status=1; echo "pnr: sfu_top failed"; }; \
+	$(MAKE) pnr-aoa || { status=1; echo "pnr: sfu_aoa failed"; }; \
+	exit $$status
+
+synth-top:
 	$(SYNTH) $(BUILD)/synth
 
 $(BUILD)/synth/sfu_top.v: $(shell cat $(RTL_F) $(filter %.f,$(shell cat $(RTL_F))) 2>/dev/null | grep -v '^[+-]') syn/sfu_top.sdc
 	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(BUILD)/synth
 
-# layout at both corners, its figures, and the routed netlist against the RTL
+# layout at both corners, its figures, the routed netlist against the RTL, and
+# the gate-level runs on the synthesized and the routed netlist
 PNR_DIR = $(BUILD)/pnr
 PNR_RESULTS = $(PNR_DIR)/results/asap7/sfu_top/base
+LAID_OUT = $(PNR_RESULTS)/1_2_yosys.v
 ROUTED = $(PNR_RESULTS)/6_final.v
 
-pnr:
+pnr-top:
 	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(BUILD)/synth
 	$(PNR_FLOW) $(BUILD)/synth/sfu_top.v $(PNR_DIR)
 	python3 syn/pnr_report.py $(PNR_DIR)
-	$(EQUIV) $(ROUTED) $(BUILD)/synth/stages $(BUILD)/equiv/routed
+	$(MAKE) equiv-routed
+	$(MAKE) gl-exchange gl-reset
+	$(MAKE) gl-exchange gl-reset GL_NETLIST=$(ROUTED) GL_DIR=$(BUILD)/gl-routed
 
 equiv: $(BUILD)/synth/sfu_top.v
 	$(EQUIV) $(BUILD)/synth/sfu_top.v $(BUILD)/synth/stages $(BUILD)/equiv/synth
 
+# The netlist that layout started from against the RTL, then the routed
+# netlist against that one, register by register.
 equiv-routed:
-	$(EQUIV) $(ROUTED) $(BUILD)/synth/stages $(BUILD)/equiv/routed
+	$(EQUIV) $(LAID_OUT) $(BUILD)/synth/stages $(BUILD)/equiv/synth
+	$(EQUIV) --layout $(LAID_OUT) $(ROUTED) $(BUILD)/equiv/routed
 
 # gate-level runs on the kit's cell models, of the synthesized netlist unless
 # GL_NETLIST names another
@@ -187,6 +208,7 @@ AOA_UNITS := sfu_aoa_fe sfu_aoa_acq sfu_aoa_taps sfu_aoa_xprod sfu_aoa_angle sfu
 AOA_SYNTH = $(BUILD)/synth-aoa
 AOA_NETLIST = $(AOA_SYNTH)/sfu_aoa.v
 AOA_PNR_DIR = $(BUILD)/pnr-aoa
+AOA_LAID_OUT = $(AOA_PNR_DIR)/results/asap7/sfu_aoa/base/1_2_yosys.v
 AOA_ROUTED = $(AOA_PNR_DIR)/results/asap7/sfu_aoa/base/6_final.v
 AOA_GL_NETLIST ?= $(AOA_NETLIST)
 
@@ -201,13 +223,16 @@ pnr-aoa:
 	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(AOA_SYNTH) sfu_aoa $(AOA_F)
 	$(PNR_FLOW) $(AOA_NETLIST) $(AOA_PNR_DIR) syn/aoa_config.mk
 	python3 syn/pnr_report.py $(AOA_PNR_DIR) sfu_aoa 0
-	$(EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
+	$(MAKE) equiv-aoa-routed
+	$(MAKE) gl-aoa gl-aoa-reset
+	$(MAKE) gl-aoa gl-aoa-reset AOA_GL_NETLIST=$(AOA_ROUTED) GL_DIR=$(BUILD)/gl-routed
 
 equiv-aoa: $(AOA_NETLIST)
 	$(EQUIV) $(AOA_NETLIST) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/synth sfu_aoa $(AOA_F)
 
 equiv-aoa-routed:
-	$(EQUIV) $(AOA_ROUTED) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/routed sfu_aoa $(AOA_F)
+	$(EQUIV) $(AOA_LAID_OUT) $(AOA_SYNTH)/stages $(BUILD)/equiv-aoa/synth sfu_aoa $(AOA_F)
+	$(EQUIV) --layout $(AOA_LAID_OUT) $(AOA_ROUTED) $(BUILD)/equiv-aoa/routed sfu_aoa
 
 # One line-of-sight frame on the netlist beside an RTL twin of the top, which
 # dv/gl/sfu_aoa.sv compares on every port. The twin takes the units from the
