@@ -1,9 +1,13 @@
-# Per-corner slack, unrouted nets and untimed ports of the final layout
+# Sign-off figures of the final layout, for pnr_report.py
 
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
 
 foreach corner $::env(CORNERS) {
   puts $report "corner $corner setup [worst_slack -max -corner $corner] hold [worst_slack -min -corner $corner]"
+}
+
+foreach clock [all_clocks] {
+  puts $report "clock [get_name $clock] period [get_property $clock period]"
 }
 
 # a signal net with two or more pins and no wire
@@ -20,6 +24,71 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 puts $report "unrouted nets $unrouted"
+
+# min and max of the clocked lines, none where a transition lacks one
+proc clocked_range {text} {
+  set min none
+  set max none
+  set pattern {^\(.+\) r (\S+):(\S+) f (\S+):(\S+)$}
+  foreach {line rise_min rise_max fall_min fall_max} [regexp -all -inline -line $pattern $text] {
+    if {"---" ni [list $rise_min $fall_min]} {
+      set min [expr {min($rise_min, $fall_min)}]
+    }
+    if {"---" ni [list $rise_max $fall_max]} {
+      set max [expr {max($rise_max, $fall_max)}]
+    }
+  }
+  return "min $min max $max"
+}
+
+# port delays per corner
+# An input without a delay still arrives at zero with no clock, which its
+# worst arrival can't tell from a delay of zero, and an unused input starts no
+# path for report_checks to find. So we read the clocked arrival at each input
+# and the clocked required time at each output from the timer's own reports.
+foreach port [get_ports *] {
+  set direction [get_property $port direction]
+  if {$direction in {power ground}} {
+    continue
+  }
+  if {$direction eq "input"} {
+    set command report_arrival
+    set kind arrival
+  } else {
+    set command report_required
+    set kind required
+  }
+  foreach corner $::env(CORNERS) {
+    with_output_to_variable text [list $command -scene $corner $port]
+    puts $report "port $corner $direction [get_full_name $port] $kind [clocked_range $text]"
+  }
+}
+
+# standard cells per unit
+# A flattened name starts with its unit's instance name and a dot. Synthesis
+# gives most combinational cells a bare number for a name (_123_), so they
+# count outside the units with the cells that the layout added. Fill and
+# macros are left out, as in the flow's own cell count.
+set cells [dict create "" 0]
+set counted [dict create]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {![dict exists $counted $master]} {
+    dict set counted $master [expr {![$master isBlock] && ![$master isFiller]}]
+  }
+  if {![dict get $counted $master]} {
+    continue
+  }
+  set name [$inst getName]
+  dict incr cells [string range $name 0 [string first . $name]-1]
+}
+dict for {unit count} $cells {
+  if {$unit eq ""} {
+    puts $report "cells outside units $count"
+  } else {
+    puts $report "cells in $unit $count"
+  }
+}
 
 close $report
 
