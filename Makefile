@@ -165,11 +165,12 @@ PNR_DIR = $(BUILD)/pnr
 PNR_RESULTS = $(PNR_DIR)/results/asap7/sfu_top/base
 LAID_OUT = $(PNR_RESULTS)/1_2_yosys.v
 ROUTED = $(PNR_RESULTS)/6_final.v
+UNIT_INSTANCES := u_fe,u_acq,u_fft,u_fpd,u_tsu,u_rng,u_trk,u_host
 
 pnr-top:
 	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(BUILD)/synth
 	$(PNR_FLOW) $(BUILD)/synth/sfu_top.v $(PNR_DIR)
-	python3 syn/pnr_report.py $(PNR_DIR)
+	python3 syn/pnr_report.py $(PNR_DIR) --units $(UNIT_INSTANCES)
 	$(MAKE) equiv-routed
 	$(MAKE) gl-exchange gl-reset
 	$(MAKE) gl-exchange gl-reset GL_NETLIST=$(ROUTED) GL_DIR=$(BUILD)/gl-routed
@@ -210,6 +211,7 @@ AOA_NETLIST = $(AOA_SYNTH)/sfu_aoa.v
 AOA_PNR_DIR = $(BUILD)/pnr-aoa
 AOA_LAID_OUT = $(AOA_PNR_DIR)/results/asap7/sfu_aoa/base/1_2_yosys.v
 AOA_ROUTED = $(AOA_PNR_DIR)/results/asap7/sfu_aoa/base/6_final.v
+AOA_UNIT_INSTANCES := u_fe,u_acq,u_taps,u_xprod,u_angle,u_host
 AOA_GL_NETLIST ?= $(AOA_NETLIST)
 
 
@@ -222,7 +224,7 @@ $(AOA_NETLIST): $(shell grep -v '^[+-]' $(AOA_F)) syn/sfu_aoa.sdc
 pnr-aoa:
 	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(AOA_SYNTH) sfu_aoa $(AOA_F)
 	$(PNR_FLOW) $(AOA_NETLIST) $(AOA_PNR_DIR) syn/aoa_config.mk
-	python3 syn/pnr_report.py $(AOA_PNR_DIR) sfu_aoa 0
+	python3 syn/pnr_report.py $(AOA_PNR_DIR) --design sfu_aoa --macros 0 --units $(AOA_UNIT_INSTANCES)
 	$(MAKE) equiv-aoa-routed
 	$(MAKE) gl-aoa gl-aoa-reset
 	$(MAKE) gl-aoa gl-aoa-reset AOA_GL_NETLIST=$(AOA_ROUTED) GL_DIR=$(BUILD)/gl-routed

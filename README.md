@@ -156,12 +156,13 @@ above the aim. No whole run was made after the cut.
 | `make accuracy` | the 1,000-exchange range-accuracy target over ten seeds |
 | `make accuracy-aoa` | the angle-of-arrival block's 1,000-frame angle-accuracy target over ten seeds |
 | `make accuracy-aoa-two-path` | the same frames on the two-path channel, reported without a target |
-| `make synth` | synthesis of the default build at the slow corner, with the cells and area of each unit |
-| `make pnr` | synthesis, place and route at the WC and BC corners, the sign-off figures, and the routed netlist against the RTL |
+| `make synth` | synthesis of both blocks' default builds at the slow corner, with the cells and area of each unit (`make synth-top` takes the baseband alone) |
+| `make pnr` | for both blocks: synthesis, place and route at the WC and BC corners, the sign-off figures, the routed netlist against the RTL, and the gate-level runs on the synthesized and the routed netlist; each block runs even when the other fails (`make pnr-top` takes the baseband alone) |
 | `make equiv` | the synthesized netlist against the RTL |
+| `make equiv-routed` | the netlist that the layout started from against the RTL, then the routed netlist against that netlist, register by register |
 | `make gl-exchange` | an exchange with a ranging result on the synthesized netlist with the kit's cell models |
 | `make gl-reset` | the synthesized netlist started from unknown values, with every control output known after reset |
-| `make synth-aoa`, `make pnr-aoa`, `make equiv-aoa`, `make gl-aoa`, `make gl-aoa-reset` | the same steps for the angle-of-arrival block at its default build |
+| `make synth-aoa`, `make pnr-aoa`, `make equiv-aoa`, `make equiv-aoa-routed`, `make gl-aoa`, `make gl-aoa-reset` | the same steps for the angle-of-arrival block at its default build |
 
 The accuracy targets, the synthesis, layout and equivalence targets and the
 gate-level targets of both blocks run outside `make check`. Every tool that is not an open
@@ -188,8 +189,8 @@ accumulator) unless a size is given.
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 82 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +84.5 ps and hold +40.6 ps, BC setup +686.5 ps and hold +15.0 ps, no unrouted net, no router DRC | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved on the current layout in 33 minutes on four threads, with an x of the RTL compared as a value, the 37 macros compared at their pins, and glitches on clocks and clears not checked | `make pnr` |
-| Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist of the current RTL | `make gl-exchange`, `make gl-reset` |
+| Routed netlist equal to the RTL | proved | proved in two jobs on two threads: the netlist that the layout started from against the RTL in 3.5 minutes, with an x of the RTL compared as a value and glitches on clocks and clears not checked, then the routed netlist against that netlist register by register in 9 s, with the glitch rule on; the 37 macros are compared at their pins | `make pnr` (`make equiv-routed`) |
+| Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist of the current RTL | `make pnr` (`make gl-exchange`, `make gl-reset`) |
 
 `make synth` gives 285,546 cells, 68,880 of them registers, and
 55,770 µm², with 37 macros (36 register files for the accumulator, the FFT
@@ -212,7 +213,12 @@ The routed block has 340,652 standard cells in 48,567 µm² of cell area and
 37 macros in 11,220 µm², in a core of 139,879 µm² (`make pnr`). It was laid
 out whole, with hold repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN` in
 `syn/config.mk`), because an earlier layout without that margin missed hold
-at the fast corner by 2.6 ps. `tools/logs/signoff.txt` keeps the verdict
+at the fast corner by 2.6 ps. Both blocks are past the 40,000 cells beyond
+which the requirements allow a layout at reduced sizes or unit by unit, and
+each is laid out whole at its default build, so every unit is laid out at
+full size. The layout report fails unless each unit holds cells in the
+routed block, and it fails on a clock other than 2.0 ns and on a data port
+without both a minimum and a maximum delay at either corner. `tools/logs/signoff.txt` keeps the verdict
 lines of the run on the current RTL.
 
 The shared divider pools replaced one divider per slot. Each unit
@@ -236,8 +242,8 @@ unless a size is given.
 | Builds accepted and refused | N = 256, 512, 1,024, W = 16 to 64, refused where more than four multipliers are needed | eight builds lint and elaborate, N = 256 with W = 64 is refused for its multiplier count | `make lint`, `make elab` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 5 ps (layout estimate), worst −102.5 ps before repair, and by 12 ps in the run that keeps the unit borders | `make synth-aoa` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +447.9 ps and hold +48.2 ps, BC setup +860.9 ps and hold +15.4 ps, no unrouted net, no router DRC | `make pnr-aoa` |
-| Synthesized and routed netlists equal to the RTL, x compared as a value | proved | both proved | `make equiv-aoa`, `make pnr-aoa` |
-| Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make gl-aoa`, `make gl-aoa-reset` |
+| Synthesized and routed netlists equal to the RTL, x compared as a value | proved | the synthesized netlist proved against the RTL in 75 s on two threads, and the routed netlist against it register by register in 5 s, with the glitch rule on | `make equiv-aoa`, `make pnr-aoa` (`make equiv-aoa-routed`) |
+| Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make pnr` (`make gl-aoa`, `make gl-aoa-reset`) |
 | Line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,425 lines, 100 % of 485 branches, 104 of 107 covergroup bins and 18 of 19 cover properties, the four misses impossible, with their reasons in `doc/coverage.rst` | `make coverage` (`make coverage-aoa` alone) |
 | Result FIFO keeps order, delivers each kept entry once and counts every drop | proved at N = 256, W = 16 | unbounded at depths 2 and 4 | `make formal` |
 | A slip moves the window base by exactly one sample and never moves a sum | proved at N = 256, W = 16 | base step and adder terms unbounded, adder runs to 262 cycles (two periods) and unbounded from one start with `FORMAL_ALL=1`, cross-product rings to 240 cycles, sums to 240 cycles at fixed values | `make formal` |
@@ -290,14 +296,21 @@ Ranging baseband:
 - Hold at the fast corner after layout is +15.0 ps (`make pnr`), with hold
   repaired to a 20 ps margin. Without the margin an earlier build ended at
   −2.6 ps, on the write data of a code-spectrum register file.
-- The equivalence job runs with the checker's glitch rule on clocks and
-  clears (`control_rule`) turned off. With it on, the checker finds no
-  partner of its own for the flop of the reset synchronizer, which drives
-  the clears, and gives no answer; that held when it was tried again for
-  this build, also with plain controls and the synchronizers kept
-  registered. Glitches on the clock and the synchronized reset are
-  therefore not checked. An x of the RTL is compared as a value: the RTL
-  reads no array or vector past its end.
+- The equivalence job of the synthesized netlist against the RTL runs with
+  the checker's glitch rule on clocks and clears (`control_rule`) turned
+  off. With it on, the checker finds no partner of its own for the flop of
+  the reset synchronizer, which drives the clears, and gives no answer;
+  that held when it was tried again, also with plain controls and the
+  synchronizers kept registered. Glitches on the clock and the synchronized
+  reset that synthesis could add are therefore not checked. The job of the
+  routed netlist against the synthesized one runs with the rule on. An x of
+  the RTL is compared as a value: the RTL reads no array or vector past its
+  end.
+- The routed netlist is proved against the RTL in two jobs, through the
+  synthesized netlist that the layout started from, because the router's
+  timing repair rebuilds cones of logic that the synthesis stages no longer
+  guide. In one job the routed baseband took 33 minutes on four threads and
+  ran out of its 7,200 s budget on two.
 - The gate-level exchange reads probe nets inside the top, so the netlist
   runs beside an RTL copy of the top that supplies them. Every port of the
   netlist is compared with that copy in every cycle.
@@ -431,8 +444,10 @@ Angle-of-arrival block:
   because the block sums every period from detection to the marker.
 - A tap wraps in one input case only, a code whose nonzero chips are all −1
   met by samples all at −512, which no usable code gives.
-- The equivalence jobs of the block run with the checker's glitch rule on
-  clocks and clears off, as the baseband's do.
+- The block's job of the synthesized netlist against the RTL runs with the
+  checker's glitch rule on clocks and clears off, and its job of the routed
+  netlist against the synthesized one with the rule on, as the baseband's
+  do.
 - The tap-placement check of the top-level scoreboard allows the first-path
   tap to lie at most 1.5 samples before the truth. The leading-edge rule can
   take a tap just past that when E barely crosses the threshold (1.52 in
