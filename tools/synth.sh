@@ -11,6 +11,11 @@ else
   units=(sfu_fe sfu_acq sfu_fft sfu_fpd sfu_tsu sfu_rng sfu_trk sfu_host)
 fi
 threads=${SYNTH_THREADS:-$(nproc)}
+for tool in gatesyn sta; do
+  command -v "$tool" >/dev/null || { echo "synth: $tool not found"; exit 1; }
+done
+period=$(sed -n 's/^set clk_period \([0-9][0-9]*\)$/\1/p' "$sdc")
+[[ -n $period ]] || { echo "synth: no clk_period in $sdc"; exit 1; }
 mkdir -p "$out"
 rm -rf "$out/stages"
 
@@ -26,6 +31,12 @@ libs=(
 )
 
 gatesyn tools/synth.tcl "$out" "$threads" "$top" "$file_list" "$sdc" "${libs[@]}" 2>&1 | tee "$out/synth.log"
+
+# A constraint that synthesis could not apply is only a warning there.
+if grep -E "\[SDC-[0-9]+\]" "$out/synth.log"; then
+  echo "synth: the constraints did not all apply"
+  exit 1
+fi
 
 # cells and area per unit, from a second run that keeps the unit borders
 if [[ ${SYNTH_UNITS:-1} == 1 ]]; then
@@ -58,7 +69,8 @@ report_checks -path_delay min
 report_worst_slack -min
 report_tns -min
 END
-sta -no_init -exit "$out/hold.tcl" >"$out/hold.txt" 2>&1 || echo "synth: hold timing did not run"
+sta -no_init -exit "$out/hold.tcl" >"$out/hold.txt" 2>&1 || { echo "synth: hold timing did not run"; exit 1; }
+grep -q "worst slack min" "$out/hold.txt" || { echo "synth: no hold slack in $out/hold.txt"; exit 1; }
 
 # every report is there and setup is met
 for file in "$top.v" stat.txt timing.txt hold.txt; do
@@ -72,6 +84,7 @@ grep -q "worst setup slack" "$out/timing.txt" || { echo "synth: no slack in the 
 summary=$(grep "FLOW-040" "$out/synth.log" || true)
 [[ -n $summary ]] || { echo "synth: no timing summary in the log"; exit 1; }
 echo "$summary"
+grep -q "the clock of $period ps" <<<"$summary" || { echo "synth: the summary does not time the clock of $period ps"; exit 1; }
 # Layout, equivalence and gate-level runs set SYNTH_ESTIMATE=warn, because
 # layout repair can still meet a clock that the estimate misses by a little,
 # and the layout's own timing is the verdict there.
