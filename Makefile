@@ -170,7 +170,7 @@ UNIT_INSTANCES := u_fe,u_acq,u_fft,u_fpd,u_tsu,u_rng,u_trk,u_host
 pnr-top:
 	SYNTH_ESTIMATE=warn SYNTH_UNITS=0 $(SYNTH) $(BUILD)/synth
 	$(PNR_FLOW) $(BUILD)/synth/sfu_top.v $(PNR_DIR)
-	python3 syn/pnr_report.py $(PNR_DIR) --units $(UNIT_INSTANCES)
+	python3 syn/pnr_report.py $(PNR_DIR) --macros 37 --units $(UNIT_INSTANCES)
 	$(MAKE) equiv-routed
 	$(MAKE) gl-exchange gl-reset
 	$(MAKE) gl-exchange gl-reset GL_NETLIST=$(ROUTED) GL_DIR=$(BUILD)/gl-routed

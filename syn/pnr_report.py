@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -10,7 +11,9 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CLOCK = "clk"
 PERIOD = 2000.0
-PORTS_WITHOUT_DELAY = ("clk", "rst_n")
+PORTS_WITHOUT_DELAY = ("clk",)
+# the timer's slack where no path is timed
+UNTIMED = 1e29
 
 
 def fail(message):
@@ -34,7 +37,33 @@ def read_lines(path):
 
 
 def number(text):
-    return None if text == "none" else float(text)
+    if text == "none":
+        return None
+    value = float(text)
+    if not math.isfinite(value):
+        raise ValueError
+    return value
+
+
+def port_bits(netlist, design):
+    """Port bits of the top module of a netlist, as the timer names them"""
+    if not netlist.is_file():
+        fail(f"missing {netlist}")
+    text = netlist.read_text()
+    module = re.search(rf"^module {design}\b(.*?)^endmodule", text, re.M | re.S)
+    if not module:
+        fail(f"no module {design} in {netlist}")
+    bits = set()
+    declarations = re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;", module[1], re.M)
+    for _, high, low, name in declarations:
+        if high:
+            step = 1 if int(high) >= int(low) else -1
+            bits |= {f"{name}[{bit}]" for bit in range(int(low), int(high) + step, step)}
+        else:
+            bits.add(name)
+    if not bits:
+        fail(f"no ports in {netlist}")
+    return bits
 
 
 def metric(data, key, path):
@@ -65,6 +94,7 @@ def main():
     delays = {}
     cells = {}
     outside = None
+    seen = set()
     for line in read_lines(signoff):
         corner = re.fullmatch(r"corner (\w+) setup (\S+) hold (\S+)", line)
         clock = re.fullmatch(r"clock (\S+) period (\S+)", line)
@@ -72,11 +102,24 @@ def main():
         port = re.fullmatch(r"port (\w+) (input|output) (\S+) (?:arrival|required) min (\S+) max (\S+)", line)
         unit = re.fullmatch(r"cells in (\S+) (\d+)", line)
         other = re.fullmatch(r"cells outside units (\d+)", line)
+        # one line for each corner, clock, port and unit, and one of each count
+        key = None
+        if port:
+            key = ("port", port[1], port[3])
+        elif corner or clock or unit:
+            key = (line.split()[0], (corner or clock or unit)[1])
+        elif count or other:
+            key = (line.split()[0],)
+        if key in seen:
+            fail(f"repeated line in {signoff}: {line}")
+        seen.add(key)
         try:
             if corner:
-                slack[corner[1]] = (float(corner[2]), float(corner[3]))
+                slack[corner[1]] = (number(corner[2]), number(corner[3]))
+                if None in slack[corner[1]]:
+                    raise ValueError
             elif clock:
-                periods[clock[1]] = float(clock[2])
+                periods[clock[1]] = number(clock[2])
             elif count:
                 unrouted = int(count[1])
             elif port:
@@ -99,9 +142,14 @@ def main():
     if outside is None:
         fail(f"no cells outside units in {signoff}")
 
-    # Every data port needs a min and a max delay at both corners, and a port
-    # missing at a corner has neither there.
-    ports = sorted({name for name, _ in delays} - set(PORTS_WITHOUT_DELAY))
+    # Every port of the routed netlist but the clock needs a min and a max
+    # delay at both corners, and a port missing at a corner has neither there.
+    netlist = args.run / f"results/asap7/{args.design}/base/6_final.v"
+    bits = port_bits(netlist, args.design)
+    strange = sorted({name for name, _ in delays} - bits)
+    if strange:
+        fail(f"{signoff} names ports that {netlist} lacks: {' '.join(strange)}")
+    ports = sorted(bits - set(PORTS_WITHOUT_DELAY))
     no_min = []
     no_max = []
     for name in ports:
@@ -111,7 +159,7 @@ def main():
         if any(high is None for _, high in found):
             no_max.append(name)
 
-    # check_setup lists only rst_n, as an input without a delay
+    # inputs without a delay and unconstrained endpoints, of which there are none
     setup_report = reports / "6_port_delays.rpt"
     warnings = {}
     heading = None
@@ -129,14 +177,20 @@ def main():
     for heading, (count, names) in warnings.items():
         if count != len(names):
             fail(f"{setup_report} counts {count} {heading} but lists {len(names)}")
-        if re.fullmatch(r"input ports? missing set_input_delay", heading):
-            names = [name for name in names if name != "rst_n"]
-        if names:
-            untimed.append(f"{heading}: {' '.join(names)}")
+        untimed.append(f"{heading}: {' '.join(names)}")
+
+    # opens, dead ends and rings of the final wires
+    wiring_report = reports / "6_wiring.rpt"
+    wiring = [re.fullmatch(r"wiring faults (\d+)", line) for line in read_lines(wiring_report)]
+    if len(wiring) != 1 or not wiring[0]:
+        fail(f"unparsed {wiring_report}")
+    wiring_faults = int(wiring[0][1])
 
     # router violations, from its metrics and its own report
     route_path = logs / "5_2_route.json"
-    drc = metric(read_json(route_path), "detailedroute__route__drc_errors", route_path)
+    route = read_json(route_path)
+    drc = metric(route, "detailedroute__route__drc_errors", route_path)
+    drc_uncounted = metric(route, "detailedroute__route__drc_errors_not_counted", route_path)
     drc_report = reports / "5_route_drc.rpt"
     if not drc_report.is_file():
         fail(f"missing {drc_report}")
@@ -165,6 +219,7 @@ def main():
         (f"clock {CLOCK} period (ps)", "none" if period is None else f"{period:.1f}"),
         ("ports with min and max delay", f"{delayed} of {len(ports)}"),
         ("unrouted nets", str(unrouted)),
+        ("wiring faults", str(wiring_faults)),
         ("router DRC violations", str(int(drc))),
         ("standard cells", str(int(cells_total))),
         ("standard cell area (um2)", f"{cell_area:.0f}"),
@@ -178,6 +233,8 @@ def main():
         print(f"{name:28s} {value}")
 
     problems = []
+    if set(periods) - {CLOCK}:
+        problems.append(f"clocks other than {CLOCK}: {' '.join(sorted(set(periods) - {CLOCK}))}")
     if period is None:
         problems.append(f"no clock {CLOCK}")
     elif abs(period - PERIOD) > 1e-3:
@@ -189,12 +246,17 @@ def main():
     if untimed:
         problems.append(", ".join(untimed))
     problems += [f"no cells in unit {unit}" for unit, count in unit_cells.items() if not count]
+    problems += [f"no path timed at {c}" for c in CORNERS if max(abs(value) for value in slack[c]) >= UNTIMED]
     problems += [f"negative setup slack at {c}" for c in CORNERS if slack[c][0] < 0]
     problems += [f"negative hold slack at {c}" for c in CORNERS if slack[c][1] < 0]
     if unrouted:
         problems.append(f"{unrouted} unrouted nets")
+    if wiring_faults:
+        problems.append(f"{wiring_faults} wiring faults")
     if drc:
         problems.append(f"{int(drc)} router DRC violations")
+    if drc_uncounted:
+        problems.append(f"{int(drc_uncounted)} router DRC violations not counted")
     # The baseband must have placed its macros, and a design that names its
     # count must have placed exactly that many.
     if args.macros is None and macros == 0:

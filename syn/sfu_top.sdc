@@ -29,7 +29,7 @@ set_output_delay -clock clk -min $output_delay_min [all_outputs]
 # reset
 # rst_n only reaches the asynchronous pins of the reset synchronizer, whose
 # release is retimed to clk inside the block, so no path from the port is
-# timed. Before placement only data pins are timed, because the synchronized
-# reset net is not yet buffered and its recovery and removal figures mean
-# nothing until then.
+# timed. It still carries the delays of the data inputs, like every port.
+set_input_delay -clock clk -max $input_delay_max [get_ports rst_n]
+set_input_delay -clock clk -min $input_delay_min [get_ports rst_n]
 set_false_path -from [get_ports rst_n]
