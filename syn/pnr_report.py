@@ -45,6 +45,25 @@ def number(text):
     return value
 
 
+def port_delays(constraints):
+    """Ports with a min and with a max delay on clk, from the timer's own constraints"""
+    delays = {"min": set(), "max": set()}
+    pattern = (r"set_(input|output)_delay (\S+) -clock \[get_clocks \{clk\}\] -(min|max) -add_delay "
+               r"\[get_ports \{(\S+)\}\]")
+    for line in read_lines(constraints):
+        if not line.startswith(("set_input_delay", "set_output_delay")):
+            continue
+        delay = re.fullmatch(pattern, line)
+        if not delay:
+            fail(f"unparsed line in {constraints}: {line}")
+        try:
+            number(delay[2])
+        except ValueError:
+            fail(f"unparsed line in {constraints}: {line}")
+        delays[delay[3]].add(delay[4])
+    return delays
+
+
 def port_bits(netlist, design):
     """Port bits of the top module of a netlist, as the timer names them"""
     if not netlist.is_file():
@@ -91,7 +110,6 @@ def main():
     slack = {}
     periods = {}
     unrouted = None
-    delays = {}
     cells = {}
     outside = None
     seen = set()
@@ -99,14 +117,11 @@ def main():
         corner = re.fullmatch(r"corner (\w+) setup (\S+) hold (\S+)", line)
         clock = re.fullmatch(r"clock (\S+) period (\S+)", line)
         count = re.fullmatch(r"unrouted nets (\d+)", line)
-        port = re.fullmatch(r"port (\w+) (input|output) (\S+) (?:arrival|required) min (\S+) max (\S+)", line)
         unit = re.fullmatch(r"cells in (\S+) (\d+)", line)
         other = re.fullmatch(r"cells outside units (\d+)", line)
-        # one line for each corner, clock, port and unit, and one of each count
+        # one line for each corner, clock and unit, and one of each count
         key = None
-        if port:
-            key = ("port", port[1], port[3])
-        elif corner or clock or unit:
+        if corner or clock or unit:
             key = (line.split()[0], (corner or clock or unit)[1])
         elif count or other:
             key = (line.split()[0],)
@@ -122,8 +137,6 @@ def main():
                 periods[clock[1]] = number(clock[2])
             elif count:
                 unrouted = int(count[1])
-            elif port:
-                delays[port[3], port[1]] = (number(port[4]), number(port[5]))
             elif unit:
                 cells[unit[1]] = int(unit[2])
             elif other:
@@ -137,27 +150,21 @@ def main():
             fail(f"no slack for corner {corner} in {signoff}")
     if unrouted is None:
         fail(f"no unrouted net count in {signoff}")
-    if not delays:
-        fail(f"no port delays in {signoff}")
     if outside is None:
         fail(f"no cells outside units in {signoff}")
 
     # Every port of the routed netlist but the clock needs a min and a max
-    # delay at both corners, and a port missing at a corner has neither there.
-    netlist = args.run / f"results/asap7/{args.design}/base/6_final.v"
-    bits = port_bits(netlist, args.design)
-    strange = sorted({name for name, _ in delays} - bits)
+    # delay on clk. The timer writes its constraints one port and one bound to
+    # a line, so a delay given once for both bounds shows as neither.
+    results = args.run / f"results/asap7/{args.design}/base"
+    bits = port_bits(results / "6_final.v", args.design)
+    delays = port_delays(results / "6_final.sdc")
+    strange = sorted((delays["min"] | delays["max"]) - bits)
     if strange:
-        fail(f"{signoff} names ports that {netlist} lacks: {' '.join(strange)}")
+        fail(f"{results / '6_final.sdc'} names ports that the netlist lacks: {' '.join(strange)}")
     ports = sorted(bits - set(PORTS_WITHOUT_DELAY))
-    no_min = []
-    no_max = []
-    for name in ports:
-        found = [delays.get((name, corner), (None, None)) for corner in CORNERS]
-        if any(low is None for low, _ in found):
-            no_min.append(name)
-        if any(high is None for _, high in found):
-            no_max.append(name)
+    no_min = [name for name in ports if name not in delays["min"]]
+    no_max = [name for name in ports if name not in delays["max"]]
 
     # inputs without a delay and unconstrained endpoints, of which there are none
     setup_report = reports / "6_port_delays.rpt"

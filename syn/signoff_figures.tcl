@@ -25,45 +25,6 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted nets $unrouted"
 
-# min and max of the clocked lines, none where a transition lacks one
-proc clocked_range {text} {
-  set min none
-  set max none
-  set pattern {^\(.+\) r (\S+):(\S+) f (\S+):(\S+)$}
-  foreach {line rise_min rise_max fall_min fall_max} [regexp -all -inline -line $pattern $text] {
-    if {"---" ni [list $rise_min $fall_min]} {
-      set min [expr {min($rise_min, $fall_min)}]
-    }
-    if {"---" ni [list $rise_max $fall_max]} {
-      set max [expr {max($rise_max, $fall_max)}]
-    }
-  }
-  return "min $min max $max"
-}
-
-# port delays per corner
-# An input without a delay still arrives at zero with no clock, which its
-# worst arrival can't tell from a delay of zero, and an unused input starts no
-# path for report_checks to find. So we read the clocked arrival at each input
-# and the clocked required time at each output from the timer's own reports.
-foreach port [get_ports *] {
-  set direction [get_property $port direction]
-  if {$direction in {power ground}} {
-    continue
-  }
-  if {$direction eq "input"} {
-    set command report_arrival
-    set kind arrival
-  } else {
-    set command report_required
-    set kind required
-  }
-  foreach corner $::env(CORNERS) {
-    with_output_to_variable text [list $command -scene $corner $port]
-    puts $report "port $corner $direction [get_full_name $port] $kind [clocked_range $text]"
-  }
-}
-
 # standard cells per unit
 # A flattened name starts with its unit's instance name and a dot. Synthesis
 # gives most combinational cells a bare number for a name (_123_), so they
@@ -92,5 +53,5 @@ dict for {unit count} $cells {
 
 close $report
 
-# ports without a delay, of which only rst_n is allowed
+# inputs without a delay and unconstrained endpoints, of which there are none
 check_setup -verbose -no_input_delay -unconstrained_endpoints > $::env(REPORTS_DIR)/6_port_delays.rpt
