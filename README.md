@@ -132,16 +132,14 @@ The test command is `make check`, which runs lint, the elaboration check,
 the register-header check, the model self-test, the formal proofs, the
 mutants, coverage and every unit and top-level run, and closes with
 `N passed, N failed`. The CI entry `.ci/run` installs what is missing and
-calls it. Its jobs follow `nproc`. The last whole run took 64 minutes of
-wall time on 8 cores and 217 CPU-minutes, of which coverage took 100 (56
-for the baseband, 45 for the angle-of-arrival block), the mutants 1,276 s
-and the proofs 538 s of wall time. A four-thread equivalence proof shared
-the machine for its first 18 minutes. That is above the 180 CPU-minutes
-that keep a two-core machine inside two hours. Coverage has since left out
-27 baseband runs that add no point, which cut its baseband share from 52.1
-to 29.3 CPU-minutes (`python3 dv/scripts/coverage.py --block sfu`), so
-by that run's figures a whole run would take about 190 CPU-minutes, still
-above the aim. No whole run was made after the cut.
+calls it. Its jobs follow `nproc`. The last whole run, from a clean clone
+with an empty `HOME` on 8 cores, gave 227 passed and 0 failed in 29.2
+minutes of wall time and 116.2 CPU-minutes, of which coverage took 400 s,
+the mutants 734 s and the proofs 307 s of wall time. That is inside the 180
+CPU-minutes that keep a two-core machine within two hours. The previous
+whole run, before coverage left out 27 baseband runs that add no point,
+took 217 CPU-minutes on a machine shared with a four-thread equivalence
+proof.
 
 | Target | What it runs |
 |---|---|
@@ -189,7 +187,7 @@ accumulator) unless a size is given.
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 82 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +84.5 ps and hold +40.6 ps, BC setup +686.5 ps and hold +15.0 ps, no unrouted net, no router DRC | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved in two jobs on two threads: the netlist that the layout started from against the RTL in 3.5 minutes, with an x of the RTL compared as a value and glitches on clocks and clears not checked, then the routed netlist against that netlist register by register in 9 s, with the glitch rule on; the 37 macros are compared at their pins | `make pnr` (`make equiv-routed`) |
+| Routed netlist equal to the RTL | proved | proved in two jobs on two threads: the netlist that the layout started from against the RTL in about 4 minutes, with an x of the RTL compared as a value and glitches on clocks and clears not checked, then the routed netlist against that netlist register by register in 10 s, with the glitch rule on; the 37 macros are compared at their pins | `make pnr` (`make equiv-routed`) |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist of the current RTL | `make pnr` (`make gl-exchange`, `make gl-reset`) |
 
 `make synth` gives 285,546 cells, 68,880 of them registers, and
@@ -216,10 +214,18 @@ out whole, with hold repaired to a margin of 20 ps (`HOLD_SLACK_MARGIN` in
 at the fast corner by 2.6 ps. Both blocks are past the 40,000 cells beyond
 which the requirements allow a layout at reduced sizes or unit by unit, and
 each is laid out whole at its default build, so every unit is laid out at
-full size. The layout report fails unless each unit holds cells in the
-routed block, and it fails on a clock other than 2.0 ns and on a data port
-without both a minimum and a maximum delay at either corner. `tools/logs/signoff.txt` keeps the verdict
-lines of the run on the current RTL.
+full size. The layout report (`syn/pnr_report.py`) fails on negative setup
+or hold slack at either corner or a corner where nothing is timed, on an
+unrouted net, a wiring fault (an open, a dead end or a ring of metal) or a
+router DRC violation, on a clock other than `clk` at 2.0 ns, on any port of
+the routed netlist but the clock without both a minimum and a maximum delay
+on `clk` in the constraints that the timer writes with the final layout
+(`rst_n` carries them under its false path), on a macro count other than
+the block's, and on a unit with no cells in the routed block. `make synth`
+fails on a constraint that synthesis could not apply. From a clean checkout
+on 8 cores, `make synth` took 3.4 minutes and `make pnr` 20.5 minutes for
+both blocks, with a peak of 6.1 GB. `tools/logs/signoff.txt` keeps the
+verdict lines of that run.
 
 The shared divider pools replaced one divider per slot. Each unit
 synthesized alone, the ranging unit went from 23,186 to 21,872 cells and
@@ -242,7 +248,7 @@ unless a size is given.
 | Builds accepted and refused | N = 256, 512, 1,024, W = 16 to 64, refused where more than four multipliers are needed | eight builds lint and elaborate, N = 256 with W = 64 is refused for its multiplier count | `make lint`, `make elab` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 5 ps (layout estimate), worst −102.5 ps before repair, and by 12 ps in the run that keeps the unit borders | `make synth-aoa` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +447.9 ps and hold +48.2 ps, BC setup +860.9 ps and hold +15.4 ps, no unrouted net, no router DRC | `make pnr-aoa` |
-| Synthesized and routed netlists equal to the RTL, x compared as a value | proved | the synthesized netlist proved against the RTL in 75 s on two threads, and the routed netlist against it register by register in 5 s, with the glitch rule on | `make equiv-aoa`, `make pnr-aoa` (`make equiv-aoa-routed`) |
+| Synthesized and routed netlists equal to the RTL, x compared as a value | proved | the synthesized netlist proved against the RTL in 81 s on two threads, and the routed netlist against it register by register in 6 s, with the glitch rule on | `make equiv-aoa`, `make pnr-aoa` (`make equiv-aoa-routed`) |
 | Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make pnr` (`make gl-aoa`, `make gl-aoa-reset`) |
 | Line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,425 lines, 100 % of 485 branches, 104 of 107 covergroup bins and 18 of 19 cover properties, the four misses impossible, with their reasons in `doc/coverage.rst` | `make coverage` (`make coverage-aoa` alone) |
 | Result FIFO keeps order, delivers each kept entry once and counts every drop | proved at N = 256, W = 16 | unbounded at depths 2 and 4 | `make formal` |
@@ -311,6 +317,19 @@ Ranging baseband:
   timing repair rebuilds cones of logic that the synthesis stages no longer
   guide. In one job the routed baseband took 33 minutes on four threads and
   ran out of its 7,200 s budget on two.
+- A wrong netlist does not always end its equivalence job with a
+  counterexample. In faulted copies of the angle block's netlists, an AND
+  made an OR in the synthesized netlist ended the job against the RTL as no
+  answer after 24 minutes, and an observable flip-flop tied low in the
+  routed netlist ended the job against the synthesized one as no answer
+  after 6 minutes. Both fail the step, as every outcome but a proof does.
+- The layout report's cells per unit count the cells whose names carry the
+  unit's instance name, mostly registers, because synthesis names most
+  gates by number. They show that each unit is in the layout, not its size,
+  which `make synth` gives. The report checks that each port has a minimum
+  and a maximum delay, not their values, which the constraint files set.
+  The router's DRC count is taken after detailed routing, and no DRC runs
+  after the fill cells are placed.
 - The gate-level exchange reads probe nets inside the top, so the netlist
   runs beside an RTL copy of the top that supplies them. Every port of the
   netlist is compared with that copy in every cycle.
@@ -344,16 +363,12 @@ Ranging baseband:
   miss, `random_default` among them, are made only with `--all`. The step
   then takes about 74 CPU-minutes (29.3 for the baseband with
   `--block sfu`, and 44.5 for the angle-of-arrival block in the last whole
-  `make coverage`), still the largest share of the CI run. Five of the
+  `make coverage`), and 400 s of wall time on 8 jobs in the last CI run.
+  Five of the
   block's builds exist only to hit the N × W cells of its build
   covergroup, at about 11 CPU-minutes. Runs in the coverage simulator get twice the wall-clock
   limit of their list line, because `random_default` once reached that
   limit on a busy machine.
-- A whole `make check` took 217 CPU-minutes in the last CI run, about 190
-  after the coverage cut by that run's figures, against the 180 that keep
-  a two-core machine inside the CI's two hours. The largest shares are
-  coverage (about 74), the regression runs (about 60) and the mutants and
-  proofs (about 50).
 - The baseband's coverage figure counts the flop branch of the RAM
   wrappers, not the macro branch that synthesis, layout and equivalence
   build. The two runs with `SFU_ASAP7_MACROS` and the macro models
