@@ -6,12 +6,8 @@ set -euo pipefail
 layout=0
 if [[ ${1:-} == --layout ]]; then
   layout=1
-  shift
-fi
-golden_netlist=
-if [[ $layout == 1 ]]; then
-  golden_netlist=$(realpath "$1")
-  shift
+  golden_netlist=$(realpath "$2")
+  shift 2
 fi
 netlist=$(realpath "$1")
 if [[ $layout == 1 ]]; then
