@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Sign-off figures of a layout run: pnr_report.py PNR_DIR --units U,.. [--design TOP] [--macros N]"""
+"""Sign-off figures of a layout run: pnr_report.py PNR_DIR --macros N --units U,.. [--design TOP]"""
 
 import argparse
 import json
@@ -97,7 +97,7 @@ def main():
     parser.add_argument("run", type=Path)
     parser.add_argument("--units", required=True)
     parser.add_argument("--design", default="sfu_top")
-    parser.add_argument("--macros", type=int)
+    parser.add_argument("--macros", type=int, required=True)
     args = parser.parse_args()
     units = [unit for unit in args.units.split(",") if unit]
     if not units:
@@ -264,11 +264,7 @@ def main():
         problems.append(f"{int(drc)} router DRC violations")
     if drc_uncounted:
         problems.append(f"{int(drc_uncounted)} router DRC violations not counted")
-    # The baseband must have placed its macros, and a design that names its
-    # count must have placed exactly that many.
-    if args.macros is None and macros == 0:
-        problems.append("no macros placed")
-    if args.macros is not None and macros != args.macros:
+    if macros != args.macros:
         problems.append(f"{int(macros)} macros placed, expected {args.macros}")
     if problems:
         fail(", ".join(problems))
