@@ -187,7 +187,7 @@ accumulator) unless a size is given.
 | FFT bank conflicts and pass order | proved at small sizes | bank groups unbounded at N = 64, 128 and 256; pass order bounded (scripted frames to 606, 818 and 1,196 cycles, free inputs to 115 and 78 cycles) | `make formal` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 82 ps (layout estimate), worst −45.6 ps before repair | `make synth` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +84.5 ps and hold +40.6 ps, BC setup +686.5 ps and hold +15.0 ps, no unrouted net, no router DRC | `make pnr` |
-| Routed netlist equal to the RTL | proved | proved in two jobs on two threads: the netlist that the layout started from against the RTL in about 4 minutes, with an x of the RTL compared as a value and glitches on clocks and clears not checked, then the routed netlist against that netlist register by register in 10 s, with the glitch rule on; the 37 macros are compared at their pins | `make pnr` (`make equiv-routed`) |
+| Routed netlist equal to the RTL | proved | proved in two jobs on two threads: the netlist that the layout started from against the RTL in 4 to 5 minutes, with an x of the RTL compared as a value and glitches on clocks and clears not checked, then the routed netlist against that netlist register by register in 10 to 15 s, with the glitch rule on; the 37 macros are compared at their pins | `make pnr` (`make equiv-routed`) |
 | Gate level: an exchange with a ranging result, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist of the current RTL | `make pnr` (`make gl-exchange`, `make gl-reset`) |
 
 `make synth` gives 285,546 cells, 68,880 of them registers, and
@@ -223,9 +223,9 @@ on `clk` in the constraints that the timer writes with the final layout
 (`rst_n` carries them under its false path), on a macro count other than
 the block's, and on a unit with no cells in the routed block. `make synth`
 fails on a constraint that synthesis could not apply. From a clean checkout
-on 8 cores, `make synth` took 3.4 minutes and `make pnr` 20.5 minutes for
-both blocks, with a peak of 6.1 GB. `tools/logs/signoff.txt` keeps the
-verdict lines of that run.
+on 8 cores, `make synth` took 3.4 and 4.2 minutes and `make pnr` 20.5 and
+26.7 minutes for both blocks in two runs, with a peak of 6.2 GB.
+`tools/logs/signoff.txt` keeps the verdict lines of the later run.
 
 The shared divider pools replaced one divider per slot. Each unit
 synthesized alone, the ranging unit went from 23,186 to 21,872 cells and
@@ -248,7 +248,7 @@ unless a size is given.
 | Builds accepted and refused | N = 256, 512, 1,024, W = 16 to 64, refused where more than four multipliers are needed | eight builds lint and elaborate, N = 256 with W = 64 is refused for its multiplier count | `make lint`, `make elab` |
 | Setup at the slow corner, 2.0 ns, synthesis | met | met by 5 ps (layout estimate), worst −102.5 ps before repair, and by 12 ps in the run that keeps the unit borders | `make synth-aoa` |
 | Place and route, WC and BC corners | no negative setup or hold slack, every net routed, no DRC | WC setup +447.9 ps and hold +48.2 ps, BC setup +860.9 ps and hold +15.4 ps, no unrouted net, no router DRC | `make pnr-aoa` |
-| Synthesized and routed netlists equal to the RTL, x compared as a value | proved | the synthesized netlist proved against the RTL in 81 s on two threads, and the routed netlist against it register by register in 6 s, with the glitch rule on | `make equiv-aoa`, `make pnr-aoa` (`make equiv-aoa-routed`) |
+| Synthesized and routed netlists equal to the RTL, x compared as a value | proved | the synthesized netlist proved against the RTL in 81 to 112 s on two threads, and the routed netlist against it register by register in 6 to 7 s, with the glitch rule on | `make equiv-aoa`, `make pnr-aoa` (`make equiv-aoa-routed`) |
 | Gate level: one frame, and a start from unknown values | pass | both pass on the synthesized and on the routed netlist | `make pnr` (`make gl-aoa`, `make gl-aoa-reset`) |
 | Line and branch coverage of `rtl/aoa/`, covergroup bins | ≥ 90 %, every bin | 100 % of 1,425 lines, 100 % of 485 branches, 104 of 107 covergroup bins and 18 of 19 cover properties, the four misses impossible, with their reasons in `doc/coverage.rst` | `make coverage` (`make coverage-aoa` alone) |
 | Result FIFO keeps order, delivers each kept entry once and counts every drop | proved at N = 256, W = 16 | unbounded at depths 2 and 4 | `make formal` |
