@@ -11,7 +11,6 @@ if [[ ${1:-} == --layout ]]; then
 fi
 netlist=$(realpath "$1")
 if [[ $layout == 1 ]]; then
-  stages=
   out=$(realpath -m "$2")
   top=${3:-sfu_top}
 else
