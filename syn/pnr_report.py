@@ -11,7 +11,6 @@ from pathlib import Path
 CORNERS = ("WC", "BC")
 CLOCK = "clk"
 PERIOD = 2000.0
-PORTS_WITHOUT_DELAY = ("clk",)
 # the timer's slack where no path is timed
 UNTIMED = 1e29
 
@@ -46,9 +45,9 @@ def number(text):
 
 
 def port_delays(constraints):
-    """Ports with a min and with a max delay on clk, from the timer's own constraints"""
+    """Ports with a min and with a max delay on the clock, from the timer's own constraints"""
     delays = {"min": set(), "max": set()}
-    pattern = (r"set_(input|output)_delay (\S+) -clock \[get_clocks \{clk\}\] -(min|max) -add_delay "
+    pattern = (rf"set_(input|output)_delay (\S+) -clock \[get_clocks \{{{CLOCK}\}}\] -(min|max) -add_delay "
                r"\[get_ports \{(\S+)\}\]")
     for line in read_lines(constraints):
         if not line.startswith(("set_input_delay", "set_output_delay")):
@@ -162,7 +161,7 @@ def main():
     strange = sorted((delays["min"] | delays["max"]) - bits)
     if strange:
         fail(f"{results / '6_final.sdc'} names ports that the netlist lacks: {' '.join(strange)}")
-    ports = sorted(bits - set(PORTS_WITHOUT_DELAY))
+    ports = sorted(bits - {CLOCK})
     no_min = [name for name in ports if name not in delays["min"]]
     no_max = [name for name in ports if name not in delays["max"]]
 
